@@ -12,6 +12,7 @@ YOSYS     ?= yosys
 export TMPDIR ?= /tmp
 
 RTL_F     := rtl/obm.f
+CHK_F     := rtl/obm_chk.f
 RAM_F     := rtl/obm_ram_generic.f
 TOP       ?= obm_top
 
@@ -28,7 +29,7 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
 
 TESTS :=
 
-.PHONY: all lint test elab model synth pnr mutants clean tools-check
+.PHONY: all ci lint test elab model synth pnr mutants mutants-ci clean tools-check
 all: lint test elab
 
 tools-check:
@@ -40,10 +41,10 @@ lint: tools-check
 	@for opt in $(BUILD_OPTIONS); do \
 	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
 	  echo "lint: verilator $(TOP) $$opt"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(RAM_F) \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(RAM_F) -f $(CHK_F) \
 	    --top-module $(TOP) $$g; \
 	  echo "lint: slang $(TOP) $$opt"; \
-	  $(SLANG) -q -f $(RTL_F) -f $(RAM_F) --top $(TOP) $$g; \
+	  $(SLANG) -q -f $(RTL_F) -f $(RAM_F) -f $(CHK_F) --top $(TOP) $$g; \
 	done
 
 # Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
@@ -60,6 +61,7 @@ elab: tools-check
 	done
 
 # Test: every testbench registered by a dv/*/test.mk fragment
+# A test that reads the whole design list also gets the bound checkers.
 # $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
 define obm_test
 TESTS += $(1)
@@ -67,7 +69,7 @@ $(BUILD)/$(1)/V$(2): $$(shell cat $(RTL_F) $(RAM_F) 2>/dev/null) $$(wildcard dv/
 	@mkdir -p $(BUILD)/$(1)
 	@echo "build: $(1)"
 	@$(VERILATOR) $(VL_FLAGS) $(VL_BUILD) --Mdir $(BUILD)/$(1) --top-module $(2) $(3) \
-	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+	  $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 test-$(1): $(BUILD)/$(1)/V$(2)
 	@echo "run: $(1)"
 	@$(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
@@ -95,3 +97,9 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Continuous integration: lint, test, elab and the mutants of units whose tests pass
+ci: lint test elab mutants-ci
+
+mutants-ci:
+	python3 scripts/mutants.py run --ci --build $(BUILD)/mutants --jobs $(JOBS)
