@@ -1,0 +1,1 @@
+rtl/obm_sram_1rw.sv
