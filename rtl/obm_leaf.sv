@@ -1,0 +1,84 @@
+// Test network leaf of one tile
+
+module obm_leaf
+  import obm_pkg::*;
+#(
+    parameter int unsigned INDEX = 0,
+    parameter bit FORCED_SLOT_EN = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    obm_cmd_if.dst cmd,
+    obm_evt_if.src evt,
+    obm_leaf_if.leaf leaf,
+    obm_tile_cfg_if.leaf cfg
+);
+
+  localparam logic [OBM_ARRAY_W-1:0] ARRAY_ID = OBM_ARRAY_W'(INDEX);
+
+  logic cmd_valid_q;
+  obm_cmd_t cmd_q;
+  logic mine;
+  logic force_en_q;
+  logic [OBM_FORCE_WAIT_W-1:0] force_wait_q;
+  logic [OBM_STALL_W-1:0] stall_limit_q;
+  logic slice_full_q;
+  obm_evt_t slice_evt_q;
+
+  // Command register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+    end else begin
+      cmd_valid_q <= cmd.valid;
+      if (cmd.valid) begin
+        cmd_q <= cmd.cmd;
+      end
+    end
+  end
+
+  // Decode commands for this array
+  assign mine = cmd_valid_q && (cmd_q.array == ARRAY_ID);
+  assign leaf.start = mine && (cmd_q.op == CMD_START);
+  assign leaf.abort = mine && (cmd_q.op == CMD_ABORT);
+  assign leaf.mode = cmd_q.mode;
+
+  // Tile configuration
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      force_en_q <= FORCED_SLOT_EN;
+      force_wait_q <= OBM_FORCE_WAIT_RESET;
+      stall_limit_q <= OBM_STALL_LIMIT_RESET;
+    end else if (cmd_valid_q && (cmd_q.op == CMD_CONFIG)) begin
+      force_en_q <= FORCED_SLOT_EN && cmd_q.force_en;
+      force_wait_q <= cmd_q.force_wait;
+      stall_limit_q <= cmd_q.stall_limit;
+    end
+  end
+
+  assign cfg.force_en = force_en_q;
+  assign cfg.force_wait = force_wait_q;
+  assign cfg.stall_limit = stall_limit_q;
+
+  // Event slice, ready taken from the full flag
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slice_full_q <= 1'b0;
+      slice_evt_q  <= '0;
+    end else if (!slice_full_q) begin
+      slice_full_q <= leaf.evt_valid;
+      if (leaf.evt_valid) begin
+        slice_evt_q <= leaf.evt;
+        slice_evt_q.array <= ARRAY_ID;
+      end
+    end else if (evt.ready) begin
+      slice_full_q <= 1'b0;
+    end
+  end
+
+  assign leaf.evt_ready = !slice_full_q;
+  assign evt.valid = slice_full_q;
+  assign evt.evt = slice_evt_q;
+
+endmodule
