@@ -1,0 +1,493 @@
+// Controller register test sections
+
+localparam logic [31:0] CAPS_EXPECTED = {
+  8'd0,
+  FAIL_LOG_EN ? 8'(LOG_DEPTH) : 8'd0,
+  4'(RADIX),
+  1'b0,
+  1'(FAIL_LOG_EN),
+  1'(FORCED_SLOT_EN),
+  1'(EXTENDED_EN),
+  8'(NUM_ARRAYS)
+};
+localparam logic [31:0] SLOT_CFG_RESET = 32'h0000_2000 | 32'(FORCED_SLOT_EN);
+localparam logic [31:0] DCTRL_RESET = 32'h0008_0100;
+localparam logic [31:0] PRIV = 3'b001;
+
+// PREADY in reset, a transfer held across the release, and an access in the first cycle after it
+task automatic test_reset_ready();
+  logic [31:0] data;
+  int unsigned waits;
+  $display("[%0t] section: PREADY in reset", $time);
+  wait_cycles(3);
+  @(negedge clk);
+  apb.psel = 1'b1;
+  apb.paddr = GLOBAL | REG_ID;
+  apb.pwrite = 1'b0;
+  apb.pprot = PRIV;
+  @(negedge clk);
+  apb.penable = 1'b1;
+  wait_cycles(4);
+  rst_n = 1'b1;
+  waits = 0;
+  while (apb.pready !== 1'b1 && waits < 10) begin
+    @(negedge clk);
+    waits++;
+  end
+  if (apb.prdata !== OBM_ID_VALUE) fail($sformatf("ID across reset reads %08h", apb.prdata));
+  if (waits != 2) fail($sformatf("transfer held across reset took %0d cycles, 2 expected", waits));
+  @(negedge clk);
+  host.idle();
+
+  // Start an access in the first cycle after release
+  apply_reset(5);
+  host.idle_at = $time;
+  host.read(GLOBAL | REG_ID, data);
+  if (data !== OBM_ID_VALUE) fail($sformatf("ID in the first cycle after reset reads %08h", data));
+
+  // A write held across a bist reset acts after the release
+  host.expect_waits = -1;
+  fork
+    host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0301, 4'hF, PRIV);
+    begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      wait_cycles(3);
+      rst_n = 1'b1;
+    end
+  join
+  host.expect_waits = 1;
+  model_reset();
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0301, '1, "CTRL written across a reset");
+  host.write(GLOBAL | REG_CTRL, 32'h0000_0400);
+endtask
+
+// Every register at its reset value
+task automatic test_reset_values();
+  $display("[%0t] section: reset values", $time);
+  apply_reset(4);
+  host.check(GLOBAL | REG_ID, OBM_ID_VALUE, '1, "ID");
+  host.check(GLOBAL | REG_CAPS, CAPS_EXPECTED, '1, "CAPS");
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0400, '1, "CTRL");
+  host.check(GLOBAL | REG_SLOT_CFG, SLOT_CFG_RESET, '1, "SLOT_CFG");
+  host.check(GLOBAL | REG_STALL_LIMIT, 32'd4096, '1, "STALL_LIMIT");
+  host.check(GLOBAL | REG_SCHED_CFG, 32'h0000_00FF, '1, "SCHED_CFG");
+  host.check(GLOBAL | REG_STATUS, 32'h0, 32'hFF, "STATUS");
+  host.check(GLOBAL | REG_LOG_POP, 32'h0, '1, "LOG_POP");
+  host.check(GLOBAL | REG_ARRAY_EN, 32'((64'd1 << NUM_ARRAYS) - 1), '1, "ARRAY_EN[0]");
+  for (int j = 1; j < 4; j++) host.check(GLOBAL | (REG_ARRAY_EN + 12'(4 * j)), 0, '1, "ARRAY_EN");
+  for (int j = 0; j < 4; j++) begin
+    host.check(GLOBAL | (REG_ARRAY_DUE + 12'(4 * j)), 0, '1, "ARRAY_DUE");
+    host.check(GLOBAL | (REG_ARRAY_INFLIGHT + 12'(4 * j)), 0, '1, "ARRAY_INFLIGHT");
+  end
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    host.check(dom_reg(d, REG_DCTRL), DCTRL_RESET, '1, "DCTRL");
+    host.check(dom_reg(d, REG_PERIOD), 0, '1, "PERIOD");
+    host.check(dom_reg(d, REG_IRQ_ENABLE), 0, '1, "IRQ_ENABLE");
+    host.check(dom_reg(d, REG_DSTATUS), 0, '1, "DSTATUS");
+  end
+  check_model("reset values");
+
+  // Leave the settle window and watch the timestamp run
+  begin
+    logic [31:0] first;
+    logic [31:0] second;
+    wait_cycles(NUM_ARRAYS + 20);
+    host.check(GLOBAL | REG_STATUS, 32'h0, '1, "STATUS after settling");
+    host.read(GLOBAL | REG_TIMESTAMP, first);
+    host.read(GLOBAL | REG_TIMESTAMP, second);
+    if (second - first != 3) fail($sformatf("TIMESTAMP moved by %0d in one transfer", second - first));
+  end
+endtask
+
+// Read-write fields, clamps and read-only registers
+task automatic test_access();
+  $display("[%0t] section: access types", $time);
+  host.write(GLOBAL | REG_CTRL, 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_1001, '1, "CTRL all ones");
+  host.write(GLOBAL | REG_CTRL, 32'h0);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0100, '1, "CTRL cap 0");
+  host.write(GLOBAL | REG_CTRL, 32'h0000_0500);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0500, '1, "CTRL cap 5");
+  host.write(GLOBAL | REG_CTRL, 32'h0000_0400);
+
+  host.write(GLOBAL | REG_SLOT_CFG, 32'h0);
+  host.check(GLOBAL | REG_SLOT_CFG, 32'h0000_0100, '1, "SLOT_CFG zero");
+  host.write(GLOBAL | REG_SLOT_CFG, 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_SLOT_CFG, 32'h0000_FF00 | 32'(FORCED_SLOT_EN), '1, "SLOT_CFG all ones");
+  host.write(GLOBAL | REG_SLOT_CFG, 32'h0000_2001);
+
+  host.write(GLOBAL | REG_STALL_LIMIT, 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_STALL_LIMIT, 32'h0000_FFFF, '1, "STALL_LIMIT");
+  host.write(GLOBAL | REG_STALL_LIMIT, 32'd4096);
+  host.write(GLOBAL | REG_SCHED_CFG, 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_SCHED_CFG, 32'hFFFF_00FF, '1, "SCHED_CFG");
+  host.write(GLOBAL | REG_SCHED_CFG, 32'h0000_00FF);
+
+  // Read-only registers ignore writes without an error
+  host.write(GLOBAL | REG_ID, 32'h0);
+  host.write(GLOBAL | REG_CAPS, 32'h0);
+  host.write(GLOBAL | REG_STATUS, 32'hFFFF_FFFF);
+  host.write(GLOBAL | REG_TIMESTAMP, 32'h0);
+  host.write(GLOBAL | REG_LOG_ENTRY0, 32'hFFFF_FFFF);
+  host.write(GLOBAL | REG_LOG_ENTRY1, 32'hFFFF_FFFF);
+  host.write(GLOBAL | REG_ARRAY_INFLIGHT, 32'hFFFF_FFFF);
+  host.write(GLOBAL | REG_ARRAY_STATUS, 32'hFFFF_FFFF);
+  host.write(dom_reg(3, REG_DSTATUS), 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_ID, OBM_ID_VALUE, '1, "ID after write");
+  host.check(GLOBAL | REG_CAPS, CAPS_EXPECTED, '1, "CAPS after write");
+  host.check(GLOBAL | REG_ARRAY_INFLIGHT, 0, '1, "ARRAY_INFLIGHT after write");
+  host.check(dom_reg(3, REG_DSTATUS), 0, '1, "DSTATUS after write");
+  check_model("read-only writes");
+
+  // Array enables keep absent arrays at 0
+  host.write(GLOBAL | REG_ARRAY_EN, 32'h0);
+  host.check(GLOBAL | REG_ARRAY_EN, 32'h0, '1, "ARRAY_EN cleared");
+  host.write(GLOBAL | REG_ARRAY_EN, 32'hFFFF_FFFF);
+  host.check(GLOBAL | REG_ARRAY_EN, 32'((64'd1 << NUM_ARRAYS) - 1), '1, "ARRAY_EN set");
+  host.write(GLOBAL | (REG_ARRAY_EN + 12'h4), 32'hFFFF_FFFF);
+  host.check(GLOBAL | (REG_ARRAY_EN + 12'h4), 32'h0, '1, "ARRAY_EN[1] absent");
+
+  // Due is write-one-to-set and stays while the scheduler is off
+  host.write(GLOBAL | REG_ARRAY_DUE, 32'h0000_0005);
+  host.write(GLOBAL | REG_ARRAY_DUE, 32'h0);
+  host.check(GLOBAL | REG_ARRAY_DUE, 32'h0000_0005, '1, "ARRAY_DUE");
+
+  // Domain registers
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    host.write(dom_reg(d, REG_DCTRL), 32'hFFFF_FFFF);
+    host.check(dom_reg(d, REG_DCTRL), 32'h00FF_1001 | (32'(EXTENDED_EN) << 1), '1, "DCTRL all ones");
+    host.write(dom_reg(d, REG_DCTRL), 32'h0);
+    host.check(dom_reg(d, REG_DCTRL), 32'h0000_0100, '1, "DCTRL zero");
+    host.write(dom_reg(d, REG_DCTRL), 32'h0000_0900);
+    host.check(dom_reg(d, REG_DCTRL), 32'h0000_0900, '1, "DCTRL weight 9");
+    host.write(dom_reg(d, REG_DCTRL), DCTRL_RESET);
+    host.write(dom_reg(d, REG_PERIOD), 32'hA5A5_5A5A ^ 32'(d));
+    host.check(dom_reg(d, REG_PERIOD), 32'hA5A5_5A5A ^ 32'(d), '1, "PERIOD");
+    host.write(dom_reg(d, REG_PERIOD), 32'hFFFF_FFFF);
+    host.write(dom_reg(d, REG_IRQ_ENABLE), 32'hFFFF_FFFF);
+    host.check(dom_reg(d, REG_IRQ_ENABLE), 32'h3, '1, "IRQ_ENABLE");
+    host.write(dom_reg(d, REG_IRQ_ENABLE), 32'h0);
+  end
+  check_model("access types");
+endtask
+
+// Unmapped addresses and unprivileged writes
+task automatic test_slverr();
+  logic [15:0] unmapped[$] = '{
+      16'h0030, 16'h003C, 16'h0070, 16'h0400, 16'h07FC, 16'h0800 + 16'(4 * NUM_ARRAYS), 16'h09FC,
+      16'h0A00, 16'h0FFC, 16'h0002, 16'h0009, 16'h1020, 16'h1FFC, 16'h8020, 16'h9000, 16'hA004,
+      16'hF000, 16'hFFFC
+  };
+  logic [31:0] data;
+  $display("[%0t] section: PSLVERR", $time);
+  foreach (unmapped[i]) begin
+    host.read(unmapped[i], data, 1'b1);
+    if (data !== 0) fail($sformatf("error read at %04h returns %08h", unmapped[i], data));
+    host.write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+  end
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0400, '1, "CTRL after unmapped writes");
+  host.check(GLOBAL | REG_SLOT_CFG, SLOT_CFG_RESET, '1, "SLOT_CFG after unmapped writes");
+  host.check(GLOBAL | REG_ARRAY_EN, 32'((64'd1 << NUM_ARRAYS) - 1), '1, "ARRAY_EN after unmapped writes");
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    host.check(dom_reg(d, REG_DCTRL), DCTRL_RESET, '1, "DCTRL after unmapped writes");
+  end
+
+  // Unprivileged writes fail and change nothing, reads pass at any protection
+  host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0801, 4'hF, 3'b000, 1'b1);
+  host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0801, 4'hF, 3'b110, 1'b1);
+  host.write_strb(dom_reg(2, REG_DCTRL), 32'h0, 4'hF, 3'b010, 1'b1);
+  host.write_strb(GLOBAL | REG_ID, 32'h0, 4'hF, 3'b000, 1'b1);
+  host.write_strb(GLOBAL | REG_ARRAY_DUE, 32'h2, 4'hF, 3'b000, 1'b1);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0400, '1, "CTRL after unprivileged write");
+  host.check(dom_reg(2, REG_DCTRL), DCTRL_RESET, '1, "DCTRL after unprivileged write");
+  host.check(GLOBAL | REG_ARRAY_DUE, 32'h0000_0005, '1, "ARRAY_DUE after unprivileged write");
+  host.default_prot = 3'b000;
+  host.check(GLOBAL | REG_CAPS, CAPS_EXPECTED, '1, "CAPS unprivileged read");
+  host.default_prot = 3'b111;
+  host.write(GLOBAL | REG_SCHED_CFG, 32'h0000_00FF);
+  host.default_prot = 3'b001;
+endtask
+
+// Byte strobes
+task automatic test_strobes();
+  $display("[%0t] section: PSTRB", $time);
+  host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0C00, 4'b0001, PRIV);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0400, '1, "CTRL byte 0 only");
+  host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0601, 4'b0010, PRIV);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0600, '1, "CTRL byte 1 only");
+  host.write_strb(GLOBAL | REG_CTRL, 32'h0000_0401, 4'b0000, PRIV);
+  host.check(GLOBAL | REG_CTRL, 32'h0000_0600, '1, "CTRL no strobe");
+  host.write(GLOBAL | REG_CTRL, 32'h0000_0400);
+
+  host.write_strb(dom_reg(5, REG_PERIOD), 32'h1122_3344, 4'b0101, PRIV);
+  host.check(dom_reg(5, REG_PERIOD), 32'hFF22_FF44, '1, "PERIOD lanes 0 and 2");
+  host.write_strb(dom_reg(5, REG_PERIOD), 32'h5566_7788, 4'b1010, PRIV);
+  host.check(dom_reg(5, REG_PERIOD), 32'h5522_7744, '1, "PERIOD lanes 1 and 3");
+  host.write(dom_reg(5, REG_PERIOD), 32'hFFFF_FFFF);
+
+  host.write_strb(GLOBAL | REG_STALL_LIMIT, 32'h0000_AB00, 4'b0010, PRIV);
+  host.check(GLOBAL | REG_STALL_LIMIT, 32'h0000_AB00, '1, "STALL_LIMIT byte 1");
+  host.write(GLOBAL | REG_STALL_LIMIT, 32'd4096);
+  host.write_strb(GLOBAL | REG_SCHED_CFG, 32'h1200_0034, 4'b1000, PRIV);
+  host.check(GLOBAL | REG_SCHED_CFG, 32'h1200_00FF, '1, "SCHED_CFG byte 3");
+  host.write(GLOBAL | REG_SCHED_CFG, 32'h0000_00FF);
+
+  host.write_strb(dom_reg(6, REG_DCTRL), 32'h0033_1F03, 4'b0100, PRIV);
+  host.check(dom_reg(6, REG_DCTRL), 32'h0033_0100, '1, "DCTRL byte 2");
+  host.write(dom_reg(6, REG_DCTRL), DCTRL_RESET);
+
+  host.write_strb(GLOBAL | REG_ARRAY_EN, 32'h0, 4'b1110, PRIV);
+  host.check(GLOBAL | REG_ARRAY_EN, 32'((64'd1 << NUM_ARRAYS) - 1), '1, "ARRAY_EN upper lanes");
+  host.write_strb(GLOBAL | REG_ARRAY_DUE, 32'h0000_0002, 4'b1110, PRIV);
+  host.check(GLOBAL | REG_ARRAY_DUE, 32'h0000_0005, '1, "ARRAY_DUE upper lanes");
+endtask
+
+// A SLOT_CFG or STALL_LIMIT write sends CONFIG
+task automatic test_config();
+  int unsigned seen;
+  $display("[%0t] section: CONFIG", $time);
+  seen = configs;
+  host.write(GLOBAL | REG_SLOT_CFG, 32'h0000_4000);
+  wait_cycles(4);
+  if (configs != seen + 1) fail($sformatf("%0d CONFIG commands after SLOT_CFG", configs - seen));
+  if (last_config.force_en !== 1'b0 || last_config.force_wait !== 8'h40 || last_config.stall_limit !== 16'd4096)
+    fail("CONFIG after SLOT_CFG carries the wrong fields");
+  host.write(GLOBAL | REG_STALL_LIMIT, 32'd100);
+  wait_cycles(4);
+  if (configs != seen + 2) fail("no CONFIG after STALL_LIMIT");
+  if (last_config.stall_limit !== 16'd100 || last_config.force_wait !== 8'h40)
+    fail("CONFIG after STALL_LIMIT carries the wrong fields");
+  host.write(GLOBAL | REG_SLOT_CFG, 32'h0000_2001);
+  host.write(GLOBAL | REG_STALL_LIMIT, 32'd4096);
+  host.write(GLOBAL | REG_SCHED_CFG, 32'h0000_00FF);
+  wait_cycles(4);
+  if (configs != seen + 4) fail("CONFIG count wrong after restoring the defaults");
+endtask
+
+// Terminal events of every kind
+task automatic test_events();
+  int unsigned seen;
+  $display("[%0t] section: events", $time);
+  host.write(GLOBAL | REG_CTRL, 32'h0000_1001);
+  foreach (DOMAIN[k]) begin
+    if (k < NUM_ARRAYS) host.write(dom_reg(DOMAIN[k], REG_DCTRL), DCTRL_RESET | 32'h1);
+  end
+
+  // Arrays 0 and 2 were left due
+  for (int t = 0; t < 200 && !(inflight[0] && inflight[2]); t++) @(negedge clk);
+  if (!(inflight[0] && inflight[2])) fail("arrays 0 and 2 did not start");
+  host.check(GLOBAL | REG_ARRAY_INFLIGHT, 32'h5, '1, "ARRAY_INFLIGHT");
+  host.check(GLOBAL | REG_ARRAY_DUE, 32'h0, '1, "ARRAY_DUE after START");
+  host.check(GLOBAL | REG_STATUS, 32'h2, '1, "STATUS in flight");
+  host.check(dom_reg(1, REG_DSTATUS), 32'h1, '1, "DSTATUS[1]");
+  check_model("two runs started");
+  send(make_evt(EVT_DONE, 0));
+  send(make_evt(EVT_DONE, 2, 1'b1, CAUSE_NONE, 8'h0A));
+  wait_cycles(2);
+  check_model("pass and fail");
+
+  run(make_evt(EVT_DONE, 3));
+  run(make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT));
+  run(make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_SOFT, 8'h30));
+  run(make_evt(EVT_DONE, 5, 1'b1, CAUSE_NONE, 8'h80));
+  check_model("aborts");
+
+  // Retried arrays come back on their own
+  seen = starts[5];
+  run(make_evt(EVT_ABORTED, 5, 1'b0, CAUSE_MISSION_WRITE, 8'h01));
+  wait_restart(5, seen + 1);
+  check_model("mission-write abort and retry");
+  send(make_evt(EVT_DONE, 5));
+  seen = starts[0];
+  run(make_evt(EVT_PARKED, 0, 1'b0, CAUSE_STALLED));
+  check_model("parked");
+  wait_restart(0, seen + 1);
+  send(make_evt(EVT_ABORTED, 0, 1'b0, CAUSE_STALLED));
+  wait_restart(0, seen + 2);
+  send(make_evt(EVT_DONE, 0));
+  wait_cycles(2);
+  check_model("stalled retry");
+
+  // Counter clears need a strobe
+  host.write_strb(dom_reg(0, REG_RUN_COUNT), 32'h0, 4'b0000, PRIV);
+  host.write_strb(dom_reg(0, REG_ABORT_COUNT), 32'h0, 4'b0000, 3'b000, 1'b1);
+  check_model("clear without strobe");
+  host.write_strb(dom_reg(0, REG_RUN_COUNT), 32'h0, 4'b0100, PRIV);
+  host.write_strb(dom_reg(0, REG_ABORT_COUNT), 32'h0, 4'b1000, PRIV);
+  host.write_strb(dom_reg(1, REG_FAIL_COUNT), 32'h0, 4'b0001, PRIV);
+  check_model("counter clears");
+endtask
+
+// Consecutive aborts and the starved flag
+task automatic test_starve();
+  int unsigned seen;
+  $display("[%0t] section: starvation", $time);
+  host.write(dom_reg(1, REG_DCTRL), 32'h0003_0101);
+  host.write(dom_reg(1, REG_IRQ_STATUS), 32'h3);
+  run(make_evt(EVT_DONE, 1));
+  for (int i = 0; i < 2; i++) run(make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_SOFT));
+  check_model("two aborts");
+  run(make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_SOFT));
+  check_model("starved at the limit");
+  host.write(dom_reg(1, REG_IRQ_STATUS), 32'h2);
+  run(make_evt(EVT_ABORTED, 2, 1'b0, CAUSE_SOFT));
+  run(make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_SOFT));
+  check_model("already starved");
+
+  // A parked restore of a starved array fails but raises no new STARVED
+  seen = starts[1];
+  run(make_evt(EVT_PARKED, 1, 1'b0, CAUSE_STALLED, 8'h08));
+  wait_restart(1, seen + 1);
+  check_model("parked while starved");
+  send(make_evt(EVT_DONE, 1, 1'b1, CAUSE_NONE, 8'h04));
+  wait_cycles(2);
+  check_model("failing run clears starved");
+
+  // Limit 0 never starves, and the streak saturates
+  host.write(dom_reg(2, REG_DCTRL), 32'h0000_0101);
+  for (int i = 0; i < 258; i++) run(make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT));
+  check_model("saturated streak");
+  host.write(dom_reg(2, REG_DCTRL), 32'h00FF_0101);
+  run(make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT));
+  check_model("limit below the streak");
+  run(make_evt(EVT_DONE, 4));
+  host.write(dom_reg(1, REG_DCTRL), DCTRL_RESET | 32'h1);
+  host.write(dom_reg(2, REG_DCTRL), DCTRL_RESET | 32'h1);
+  check_model("starvation done");
+endtask
+
+// Interrupt lines
+task automatic test_irq();
+  $display("[%0t] section: interrupts", $time);
+  clear_all();
+  check_model("cleared");
+  host.write(dom_reg(7, REG_IRQ_ENABLE), 32'h1);
+  run(make_evt(EVT_ABORTED, 3, 1'b0, CAUSE_SOFT, 8'h40));
+  if (irq !== 8'h80) fail($sformatf("irq %02h after a fail in domain 7", irq));
+  check_model("fail interrupt");
+  host.write_strb(dom_reg(7, REG_IRQ_STATUS), 32'h1, 4'b1110, PRIV);
+  host.write(dom_reg(7, REG_IRQ_STATUS), 32'h2);
+  if (irq !== 8'h80) fail("irq dropped by a write of 0 to its status bit");
+  check_model("W1C without effect");
+  host.write(dom_reg(7, REG_IRQ_ENABLE), 32'h2);
+  if (irq !== 8'h00) fail("irq high with its enable cleared");
+  host.write(dom_reg(7, REG_IRQ_ENABLE), 32'h1);
+  host.write(dom_reg(7, REG_IRQ_STATUS), 32'h1);
+  if (irq !== 8'h00) fail("irq high after W1C");
+  check_model("W1C");
+
+  host.write(dom_reg(0, REG_DCTRL), 32'h0001_0101);
+  host.write(dom_reg(0, REG_IRQ_ENABLE), 32'h2);
+  run(make_evt(EVT_ABORTED, 5, 1'b0, CAUSE_SOFT));
+  if (irq !== 8'h01) fail($sformatf("irq %02h after starvation in domain 0", irq));
+  check_model("starved interrupt");
+  run(make_evt(EVT_DONE, 5));
+  host.write(dom_reg(0, REG_DCTRL), DCTRL_RESET | 32'h1);
+  host.write(dom_reg(0, REG_IRQ_STATUS), 32'h3);
+  host.write(dom_reg(0, REG_IRQ_ENABLE), 32'h0);
+  host.write(dom_reg(7, REG_IRQ_ENABLE), 32'h0);
+  check_model("interrupts done");
+endtask
+
+// Fail log fill, overflow and drain
+task automatic test_log();
+  $display("[%0t] section: fail log", $time);
+  for (int i = 0; i < 20; i++) pop_log();
+  host.write(GLOBAL | REG_LOG_STATUS, 32'h100);
+  check_model("log empty");
+  for (int i = 0; i < LOG_DEPTH + 2; i++) begin
+    int unsigned k = (i * 5 + 1) % NUM_ARRAYS;
+    if (i % 3 == 0) run(make_evt(EVT_ABORTED, k, 1'b0, CAUSE_SOFT, 8'(1 << (i % 8))));
+    else run(make_evt(EVT_DONE, k, 1'b1, CAUSE_NONE, 8'(8'hC1 << (i % 3))));
+    if (i == 3 || i == LOG_DEPTH - 1 || i == LOG_DEPTH + 1) check_model($sformatf("log entry %0d", i));
+  end
+
+  // Pops that must not act
+  host.write_strb(GLOBAL | REG_LOG_POP, 32'h1, 4'b1110, PRIV);
+  host.write(GLOBAL | REG_LOG_POP, 32'h2);
+  host.write_strb(GLOBAL | REG_LOG_POP, 32'h1, 4'hF, 3'b000, 1'b1);
+  host.write_strb(GLOBAL | REG_LOG_STATUS, 32'h100, 4'b0001, PRIV);
+  check_model("ignored pops");
+
+  // Drain in order
+  for (int i = 0; i < LOG_DEPTH + 1; i++) begin
+    pop_log();
+    if (i % 4 == 0 || i >= LOG_DEPTH - 1) check_log_head($sformatf("drain %0d", i));
+  end
+  host.write(GLOBAL | REG_LOG_STATUS, 32'h100);
+  check_model("log drained");
+  clear_all();
+endtask
+
+// Software and hardware meet in one cycle. The event is driven offset cycles after the
+// write's setup cycle, so offset 1 lands in the cycle where the write acts.
+task automatic collide(input logic [15:0] addr, input logic [31:0] data, input obm_evt_t e,
+                       input int unsigned offset);
+  start_array(e.array);
+  wait_cycles(3);
+  fork
+    host.write(addr, data);
+    begin
+      @(negedge clk);
+      repeat (offset) @(negedge clk);
+      evt.valid = 1'b1;
+      evt.evt = e;
+      @(negedge clk);
+      evt.valid = 1'b0;
+      evt.evt = '0;
+    end
+  join
+  wait_cycles(3);
+endtask
+
+task automatic test_collisions();
+  obm_evt_t e;
+  logic [31:0] data;
+  $display("[%0t] section: collisions", $time);
+  for (int offset = 0; offset < 4; offset++) begin
+    collide(dom_reg(7, REG_RUN_COUNT), 32'h0, make_evt(EVT_DONE, 3), offset);
+    host.read(dom_reg(7, REG_RUN_COUNT), data);
+    if (data !== 32'(offset >= 1)) fail($sformatf("RUN_COUNT %0d after a clear at offset %0d", data, offset));
+    collide(dom_reg(7, REG_IRQ_STATUS), 32'h1, make_evt(EVT_DONE, 3, 1'b1, CAUSE_NONE, 8'h02), offset);
+    host.read(dom_reg(7, REG_IRQ_STATUS), data);
+    if (data[0] !== (offset >= 1)) fail($sformatf("IRQ_STATUS %0d after W1C at offset %0d", data, offset));
+    check_model($sformatf("counter and W1C collisions at offset %0d", offset));
+  end
+
+  if (FAIL_LOG_EN) begin
+    for (int offset = 0; offset < 4; offset++) begin
+      while (model_log.size() < LOG_DEPTH) run(make_evt(EVT_DONE, 4, 1'b1, CAUSE_NONE, 8'h10));
+      if (!model_overflow) run(make_evt(EVT_DONE, 4, 1'b1, CAUSE_NONE, 8'h08));
+      collide(GLOBAL | REG_LOG_STATUS, 32'h100, make_evt(EVT_DONE, 4, 1'b1, CAUSE_NONE, 8'h20), offset);
+      check_model($sformatf("overflow clear and drop at offset %0d", offset));
+      host.write(GLOBAL | REG_LOG_STATUS, 32'h100);
+      collide(GLOBAL | REG_LOG_POP, 32'h1, make_evt(EVT_DONE, 5, 1'b1, CAUSE_NONE, 8'h40), offset);
+      check_model($sformatf("pop and push at offset %0d", offset));
+      for (int i = 0; i < LOG_DEPTH; i++) begin
+        check_log_head("drain after collision");
+        pop_log();
+      end
+      host.write(GLOBAL | REG_LOG_STATUS, 32'h100);
+    end
+  end
+  clear_all();
+  check_model("collisions");
+endtask
+
+// Bist reset release with restoring arrays
+task automatic test_bist_restore();
+  $display("[%0t] section: restore after bist reset", $time);
+  apply_reset(4);
+  wait_cycles(2);
+  send(make_evt(EVT_RESTORING, 1));
+  send(make_evt(EVT_RESTORING, 3));
+  wait_cycles(2);
+  check_model("restoring");
+  host.check(GLOBAL | REG_ARRAY_INFLIGHT, 32'h0A, '1, "ARRAY_INFLIGHT of restoring arrays");
+  send(make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_BIST_RESET));
+  send(make_evt(EVT_PARKED, 3, 1'b0, CAUSE_STALLED));
+  wait_cycles(2);
+  check_model("restore ends");
+  host.check(GLOBAL | REG_ARRAY_INFLIGHT, 32'h0, '1, "ARRAY_INFLIGHT after restores");
+endtask
