@@ -163,7 +163,10 @@ module obm_sched_select
       ranked[d] = eligible_q[d] && !raise_wait_q[d];
       active[d] = (eligible_q[d] || (dom_count_i[d] != '0)) && !raise_wait_q[d];
       aged[d] = (age_limit_i != '0) && (age_q[d] >= age_limit_i);
-      elig_key[d] = {!ranked[d], !aged[d], pass_q[d], rank, OBM_DOMAIN_W'(d)};
+      // Aged domains ignore the pass and go round-robin, so each waits at most ND picks
+      elig_key[d] = {
+        !ranked[d], !aged[d], aged[d] ? PASS_W'(0) : pass_q[d], rank, OBM_DOMAIN_W'(d)
+      };
       active_key[d] = {!active[d], pass_q[d]};
     end
   end
