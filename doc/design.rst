@@ -1,0 +1,353 @@
+Osier-MBIST design
+==================
+
+Osier-MBIST puts one test tile in front of every SRAM array and one controller
+in the middle. A tile runs TRSMarch on its own array, using the idle cycles of
+that array's mission port, and keeps every word readable through a polarity map
+while part of the array is complemented. The controller decides which arrays
+run, counts the results and holds the APB4 registers. A registered tree carries
+commands down to the tiles and events back up. This document describes the RTL
+for a designer who maintains it. What the block does at its ports and registers
+is given in the interface specification (``doc/interface.rst``), which decides
+wherever this document and the RTL disagree.
+
+::
+
+            APB4 --> obm_apb_regs --> obm_scheduler --> START / ABORT / CONFIG
+   irq[7:0] <------- obm_results <------------------------- events
+                        obm_ctrl           | ^
+                                 obm_net (obm_net_node per level)
+                                           | ^
+                            obm_leaf of tile k
+                                           | ^
+   tile k:  obm_march_seq --test port--> obm_wrapper --> obm_sram_1rw
+               |   ^ raw data, tagged        ^   |
+               v   |                         |   +--> mission read data
+            obm_signature             mission port (req, we, addr, wdata, ready)
+
+There is one clock. Every flop has a synchronous active-low reset, and the
+control state of every unit is reset. Datapath registers that are qualified by a
+valid flag (the fetched word, command payloads, event payloads) are not reset.
+The test side resets on ``bist_rst_ni``. The wrapper of array k, which holds the
+map and the mission pipeline, resets on ``mission_rst_ni[k]`` alone.
+
+Units
+-----
+
+===============  =========  ==================================================
+Module           Instances  Job
+===============  =========  ==================================================
+obm_wrapper      per array  mission pass-through, polarity map, slot
+                            arbitration, forced slots, fetch tracking
+obm_sram_1rw     per array  one-port RAM, generic model or ASAP7 macros
+obm_march_seq    per array  TRSMarch elements, abort, restore, events
+obm_signature    per array  MISR, reference, pair compare, fail capture
+obm_leaf         per array  command decode, tile configuration, event slice
+obm_tile         per array  wrapper, RAM, sequencer, signature and leaf
+obm_net          one        tree of obm_net_node, one register per level
+obm_scheduler    one        due bits, timers, decisions, commands
+obm_results      one        array status, counters, interrupts, fail log
+obm_apb_regs     one        APB4 slave and register storage
+obm_ctrl         one        scheduler, results and registers
+obm_top          one        flat ports, tiles, tree and controller
+===============  =========  ==================================================
+
+Assertions live in bound checker modules (``obm_<unit>_chk.sv``), one per unit,
+so the units themselves carry no SVA. Shared types, the register offsets and
+the stride table are in ``obm_pkg``. The MISR polynomials are in
+``obm_misr_pkg``, which ``scripts/gen_misr_table.py`` writes.
+
+obm_wrapper
+~~~~~~~~~~~
+
+The wrapper decides the owner of the RAM in every cycle. A mission access is
+accepted when ``m_req_i`` and ``m_ready_o`` are high, and it goes to the RAM
+pins in the same cycle through a two-way select. The test operation is granted
+in every other cycle, unless the mission reset is asserted. ``m_ready_o`` is the
+flop ``ready_q`` gated with the reset input, so it depends on no mission input of
+the same cycle. ``ready_q`` is low in the first cycle after a mission reset and
+in a forced slot.
+
+The map is three registers: ``b_q`` (0 to DEPTH, BW bits), ``p_low_q`` and
+``p_high_q``. The polarity of the mission address comes from one compare with
+``b_q`` and selects the XOR of write data in the request cycle. For reads it is
+registered (``m_rpol_q``) and applied to the RAM output in the next cycle, so the
+read path adds one XOR after the RAM clock-to-output.
+
+A write-back is legal when the fetch is live, its data have been captured, the
+address matches the fetch and the address is the step edge of the requested
+direction (``up_addr`` or ``down_addr``, which include the re-anchor of a uniform
+map). A legal write-back writes ``~fetched_q`` and steps the map in the same
+cycle. An illegal one is granted but the RAM is not enabled, ``wb_refused``
+pulses and the checker fires. The step logic makes the result canonical
+directly: stepping up into B = DEPTH sets both polarities equal, and stepping
+down into B = 0 likewise.
+
+During a restore (``map.reorg``) with a dirty map, a mission write to
+``edge_addr`` is an edge write. It stores wdata without the polarity XOR and
+steps the map exactly like a write-back. The dirty term matters, because the
+sequencer still signals reorganization in the cycle in which it finds the map
+clean.
+
+Fetch tracking holds the address of the last fetch read, a live flag and a full
+flag. The full flag is set when the fetched data return one cycle after the
+grant, and ``fetched_q`` captures them. A mission write to the live address, an
+edge write, the write-back itself, a mission reset and the sequencer's ``drop``
+clear the live flag. ``fetched_q`` has no reset because the flags qualify it.
+
+The forced-slot logic (``g_forced``) counts consecutive cycles in which the test
+operation waits, holds a 5-bit spacing counter loaded with 31 at each forced
+slot and in mission reset, and a flag that records a cycle with ``m_req_i`` low
+since the last forced slot. When all three allow it, ``ready_q`` is cleared for
+the next cycle. With FORCED_SLOT_EN = 0 the block is left out and the
+configuration inputs are tied off.
+
+obm_sram_1rw and its ASAP7 mapping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``obm_sram_1rw`` is a one-port RAM with one cycle of read latency and no write
+mask. A read loads the output register and a write leaves it alone. The file
+list chooses the implementation. ``rtl/obm_ram_generic.f`` gives the generic
+model used by lint, elab and most tests. ``syn/obm_ram_asap7.f`` gives the ASAP7
+mapping in ``syn/asap7/obm_sram_1rw.sv``, with the project's own simulation
+models of the fakeram7 macros it uses.
+
+The ASAP7 mapping keeps arrays of up to 4,096 bits in flops, because the flow
+refuses larger memories. Larger arrays are built from banks and slices of one
+fakeram7 geometry. At elaboration the mapping picks, from seven candidate
+macros, the geometry with the smallest total footprint (halo included) and then
+the fewest instances, with at most 16 banks. The bank of the last read is
+registered to select the output, so a banked array adds a mux after the macro
+clock-to-output on the mission read path. The testbenches replace the module
+with a fault-injecting model of the same name.
+
+obm_march_seq
+~~~~~~~~~~~~~
+
+The sequencer has seven states:
+
+===========  =================================================================
+State        Meaning
+===========  =================================================================
+ST_INIT      first cycle after bist reset, decides RESTORING
+ST_IDLE      no run, waits for START
+ST_RUN       runs the elements, one operation offered per cycle
+ST_LAST      last read granted, waits one cycle for its data
+ST_HALT      one cycle after an abort, drops pending work and checks the map
+ST_REORG     restores the map at the edge, optionally with a waiting START
+ST_REPORT    holds the terminal event until the leaf takes it
+===========  =================================================================
+
+A run is a position (element, phase, word) and an operation register. The
+operation of the current position is in ``cur_op_q`` and the position after it
+is precomputed in ``next_pos_q``, so a grant only moves the next one in and the
+grant path is a select. Phases within a word are PH_READ, PH_EXTRA (the
+extended read of scan2), PH_FETCH, PH_GAP and PH_WRITE. PH_GAP offers nothing
+and moves on by itself, which is the cycle in which the wrapper registers the
+fetched word. Each read carries a tag (fetch, compress, last word, signature
+id) that the wrapper returns with the data, so the signature unit needs no
+knowledge of the element order.
+
+The run is active from its first grant (``active_q``). Abort causes are taken in
+priority order: a mission write while active, then ABORT, then the stall
+watchdog. A mission reset overrides everything and sends ABORTED at once. An
+abort goes through ST_HALT, which pulses ``drop`` to the wrapper and ``stop`` to
+the signature unit, then to ST_REORG if the map is dirty. The last read of M6
+moves the run to ST_LAST before any abort is looked at, so ABORT is ignored
+from that cycle on.
+
+In ST_REORG the fetch address is ``map.edge_addr`` itself, taken from the
+wrapper's registers in the cycle it is offered. Once granted, the address and
+direction are held for the write-back. A ``fetch_kill`` in the gap or while the
+write-back waits sends the restore back to the fetch. When the map is clean the
+state either starts the waiting run or reports ABORTED. A START that reaches
+ST_REORG without a waiting START becomes one, which covers a START overtaking
+a RESTORING. The stall watchdog here ends the period with PARKED.
+
+The stall counter reloads from STALL_LIMIT in every cycle in which nothing
+waits, and counts down while the offered operation is not granted, so it fires
+on the STALL_LIMIT-th waiting cycle. A limit of 0 never reaches 1, which turns
+the watchdog off. The event register is loaded with RESTORING in ST_INIT or
+with the terminal event in ST_REPORT, and DONE is held back while the signature
+unit is still comparing.
+
+obm_signature
+~~~~~~~~~~~~~
+
+The signature unit watches the wrapper's read return. A tagged compress read
+updates the MISR (shift, feedback with the polynomial of WIDTH, XOR of the
+possibly inverted data), and the last word of a signature closes it. Closing
+reloads the seed, loads the reference for S1, S2, S3, S4, S5 and S6, and
+registers the difference with the reference for a compare point. The OR over
+the registered difference is taken one cycle later, which keeps the 144-bit
+reduction out of the MISR cycle. A mismatch sets its fail mask bit, and the first
+failing pair keeps the lowest failing index. ``sig.start`` seeds everything at
+each START and ``sig.stop`` freezes the unit at an abort, so data still in
+flight are ignored. ``sig.busy`` covers the compare in progress, which holds
+DONE back. With EXTENDED_EN = 0 the B compares are never made.
+
+obm_leaf and obm_tile
+~~~~~~~~~~~~~~~~~~~~~
+
+The leaf registers the command from its parent node and decodes START and ABORT
+for its own index into one-cycle pulses. CONFIG is a broadcast that loads the
+tile configuration (force enable, FORCE_WAIT, STALL_LIMIT), which resets to the
+register defaults. The leaf's one-entry event slice takes the sequencer's event
+when empty and stamps the array index, and its ready comes from the full flag.
+
+``obm_tile`` only connects the wrapper, the RAM, the sequencer, the signature
+unit and the leaf through their interfaces (``obm_test_if``, ``obm_map_if``,
+``obm_sig_if``, ``obm_leaf_if`` and ``obm_tile_cfg_if``).
+
+obm_net
+~~~~~~~
+
+The tree is built level by level from ``obm_net_node`` with RADIX children per
+node, ``obm_tree_levels(NUM_ARRAYS, RADIX)`` levels deep. Commands are
+registered once per node and are never stalled. Events go up through a
+round-robin merge at each node. Every child input has a one-entry skid slot and
+a registered ready, and the node output is a register, so a node forwards one
+event per cycle. The controller always accepts at the root, which makes the
+event path non-blocking, and commands never wait for events, so the tree cannot
+deadlock.
+
+obm_scheduler
+~~~~~~~~~~~~~
+
+The scheduler keeps the due and in-flight bits of every array, the in-flight
+count and one count per domain. Events are decoded at the root: a RESTORING for
+an array not yet in flight (and not started in the same cycle) marks it, a
+terminal event clears it, and PARKED or ABORTED for a mission write or a stall
+sets the due bit again. A settle counter blocks decisions for
+``SETTLE_CYCLES`` cycles after reset, which obm_ctrl sets to
+2 * NUM_ARRAYS + 4 * L + 16 for L tree levels. A prescaler and eight
+period timers set due bits on expiry.
+
+Domain selection is in ``obm_sched_select``. Stride and charge are registers, the
+charge being stride times the domain's in-flight count, so the 48-bit pass adder
+starts from flops and a weight change is followed without extra logic. Two
+three-stage minimum trees (``obm_sched_min``) run every cycle. One ranks the
+eligible domains by a key of aged flag, pass, round-robin rank and index, so
+its minimum is the winner. The other finds the reference, the lowest pass among
+domains that are eligible or have arrays in flight, which drives the clamp, the
+offset and the raise of a returning domain. A domain that rejoins during an
+offset waits (``raise_wait_q``) until the offset has passed through the
+pipeline.
+
+A decision moves through DEC_IDLE, DEC_PICK and DEC_ISSUE. DEC_PICK chooses the
+first available array above the domain's pointer, or the first of the domain.
+DEC_ISSUE checks every condition again and fires only when no ABORT or CONFIG
+is waiting and no RESTORING arrives in that cycle. After each decision five
+blank cycles let the minimum trees see the new state. The command register
+sends ABORT first (lowest array of the abort set, which fills on a falling
+enable of an in-flight array), then CONFIG, then START.
+
+obm_results
+~~~~~~~~~~~
+
+The results unit registers the event taken at the root and the START command,
+then updates per-array status flops, the 24 domain counters, the interrupt
+status and the fail log in the next cycle. Counters saturate, and a clear in
+the same cycle as an increment leaves 1. An interrupt set wins over its clear.
+``obm_fail_log`` is a FIFO of FAIL_LOG_DEPTH entries that pops before it pushes,
+so a full log with a pop takes the push, and its sticky overflow wins over a
+clear. The timestamp counter starts at 0 after bist reset and stamps each
+event with its arrival cycle at the root.
+
+obm_apb_regs
+~~~~~~~~~~~~
+
+The APB4 slave captures the address in the setup cycle and decodes it from a
+flop, so the read mux gets a whole cycle. The first access cycle performs the
+write or samples the read data, and ``pready_o`` rises in the second, giving one
+wait state. ``pready_o`` and ``pslverr_o`` are gated with the reset. Writes need
+PPROT[0] set. Software strobes (counter clear, interrupt clear, overflow clear,
+log pop, due set) are registered one-cycle pulses to the results unit and the
+scheduler. Writes to SLOT_CFG and STALL_LIMIT raise ``config_send``.
+
+obm_ctrl and obm_top
+~~~~~~~~~~~~~~~~~~~~
+
+``obm_ctrl`` holds the scheduler, the results unit and the registers, ties the
+root of the tree to them and accepts every event. ``obm_top`` has the flat ports,
+slices the mission buses per array, zeroes read data above each array's width
+and instantiates one tile per array, the tree and the controller.
+
+Timing
+------
+
+The clock is 384 MHz (2.604 ns). The mission request path is an address compare
+with B, the write-data XOR and the two-way select to the RAM pins. The mission
+read path is the RAM clock-to-output, the bank select of a banked macro array
+and one XOR. The MISR update is RAM output, XOR, XOR, and the compare OR tree
+is registered behind it. The scheduler's pass adders start from registered
+charges, and both eight-way minimums take three stages.
+
+Not yet in RTL
+--------------
+
+* The results unit counts a fail and pushes the log for ABORTED with a nonzero
+  mask but not yet for PARKED with a nonzero mask, which the interface
+  specification requires.
+* The SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits are
+  planned and not yet written.
+
+Protocol model
+--------------
+
+Two Murphi models check the ordering of mission accesses against the test's
+fetch and write-back. ``make model`` builds them with rumur, compiles the
+checkers with ``cc -O2 -mcx16``, runs each with a limit of five minutes and
+fails on an error, a deadlock or an unmet cover. Idle fields are undefined so
+that states do not multiply.
+
+================  ===============  ======  ========  ======
+Model             Size             States  Time      Result
+================  ===============  ======  ========  ======
+obm_tile_msg      3 words, 1 bit   48,960  3 s       pass
+obm_wrapper_pipe  3 words, 1 bit   10,046  5 s       pass
+================  ===============  ======  ========  ======
+
+``obm_tile_msg`` is a model of messages. Mission reads and writes, fetches,
+write-backs with their map step, edge writes, START, ABORT, the events, both
+resets, the stall watchdog and the scheduler's side of one array are atomic
+rules, with FIFOs of two commands and two events. A command or event that the
+receiving state does not expect is an error. It checks that every mission read
+is true, that the map is clean and every word true at each terminal event, that
+a fault-free array never fails (a signature is the word-ordered list of its read
+bits, which is exact for the model's size), that the controller's in-flight
+bit and the tile agree, that a terminal event never arrives for an array that
+is not in flight, and that the array can always leave flight and clean its map.
+It leaves out timing, forced slots, several arrays, the cap and the pass
+arithmetic, and it replaces the settle window by the condition it must
+guarantee: no START before the tile's RESTORING has arrived.
+
+``obm_wrapper_pipe`` is the wrapper's pipeline, cycle by cycle. One rule is one
+clock with every choice of inputs: mission idle, read or write of any word and
+value, mission reset, bist reset, a forced slot, START in either mode, ABORT and
+the stall limit. It holds the map, the RAM output register, the registered read
+polarity, the fetch address with its live and pending flags, the fetched word
+and a sequencer that offers the real operation order, including the gap cycle
+before each write-back. It checks every mission read against the last written
+value, the canonical map, that a live fetch always holds the current raw word,
+that no write-back is ever refused, that the map is clean and true when a run or
+restore ends, and that a restore finishes within 3 x DEPTH + 1 cycles once the
+mission stops accessing the port. The forced slot is abstracted to "the test
+may get a slot", without its counters, and the signature is left out.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each fix below is a switch in its model. ``make -C model counterexamples`` turns
+each one off and shows the error it then finds.
+
+* EDGE_NEEDS_DIRTY: without the dirty term, a run aborted in M1 scan1 enters
+  reorganization with a clean map, and a mission write to word 0 in that cycle
+  steps the map, so word 0 reads complemented.
+* FETCH_FOLLOWS_EDGE: with the restore fetch held at its first address, an edge
+  write during the wait moves the map, the stale fetch is granted and its
+  write-back is refused, after which the restore never ends.
+* SETTLE_WINDOW: with no settle window, a START issued after a bist reset meets
+  the ABORTED of the restore that a mission reset cut short, the controller
+  takes that event as the terminal of the new run, and the run's own event
+  arrives for an array that is not in flight.

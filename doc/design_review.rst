@@ -1,0 +1,234 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written. Each finding below
+came with a concrete failing case, and the architecture was changed to remove
+it. The last column names the test or run that covers the finding. The test
+names are make targets (``make test-<name>``), and the text in parentheses names
+the step inside the test. Where a covering test has not yet passed in a full
+run, the row says "not yet run".
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A completed run leaves B = 0 with a stale P_low = 1. A mission write in
+       the next run's M1 scan1 aborts it, and the restore steps down from word
+       B-1, which wraps to the last word or never ends. A stale P_high at
+       B = DEPTH after M2 scan2 does the same upward.
+     - high
+     - The map is kept canonical, so an empty side takes the polarity of the
+       full side. One dirty test drives the restore, its end, ABORTED and the
+       restart. The wrapper refuses a write-back off the edge.
+     - tile_d100_w13 (abort matrix), top_mission (review), wrapper (illegal),
+       canonical-map invariant in both Murphi models. Not yet run.
+   * - DR-2
+     - Saturated reads and a write to word 7 every 8 cycles. The restore
+       fetches word 7 in a forced slot, the write cancels the write-back, and
+       this repeats for ever, so the array never leaves flight and at a cap of
+       1 all testing stops.
+     - high
+     - During a restore a mission write to the edge word makes the step
+       itself. It is stored with the polarity after the step, which is 0, and
+       B moves in the same cycle.
+     - tile_d100_w13 (DR-2), wrapper (DR-2), top_mission (review). Not yet run.
+   * - DR-3
+     - A restore holds a fetched write-back for word 0. A one-cycle mission
+       reset clears the map, the mission writes word 0 in the first cycle
+       after it, and the stale write-back then overwrites the new value.
+     - high
+     - A mission reset drops every pending test operation in every sequencer
+       state, and it kills the live fetch in the wrapper.
+     - tile_d100_w13 (DR-3), wrapper (DR-3), top_mission (review), mission
+       reset rules of obm_wrapper_pipe. Not yet run.
+   * - DR-4
+     - With forced slots off, or on a port that never idles, a run is never
+       granted a slot. It holds a cap slot for ever without status or
+       interrupt.
+     - high
+     - A STALL_LIMIT watchdog aborts the run with cause stalled, which counts
+       toward starvation.
+     - tile_d100_w13 (DR-4), top_mission (review). Not yet run.
+   * - DR-5
+     - A domain period shorter than a run sets the due bit of an array in
+       flight and a second START reaches a running tile. Each such pair of
+       STARTs with one terminal event leaks a cap slot until nothing starts.
+     - high
+     - An array in flight is never eligible. Its due bit stays set and is
+       served after the terminal event.
+     - sched (dr5_short_period), sys_sched (short period). Not yet run.
+   * - DR-6
+     - Cap 4, four runs in M1 scan2, then a bist reset. The four tiles restore
+       uncounted while four new runs start, so eight arrays test at once. A
+       START waiting behind such a restore also survives an ABORT and runs on
+       a disabled domain.
+     - high
+     - A dirty tile sends RESTORING at release and ends with ABORTED (bist
+       reset), and the controller counts it in flight. An ABORT cancels a
+       waiting START.
+     - sched (dr6_restore), top_mission (review), sys_sched (settle and
+       restore), obm_tile_msg. Not yet run.
+   * - DR-7
+     - A decision for array 9 is in the scheduler pipeline when its domain is
+       disabled. The ABORT sweep covers only arrays in flight, and START(9)
+       goes out a cycle later.
+     - medium
+     - The issue stage checks every enable again in its own cycle.
+     - sched (dr7_disable_in_decision), sys_sched (disable in decision). Not
+       yet run.
+   * - DR-8
+     - A run aborts after M2 scan1 has compressed two words. The next run's S1
+       continues from the stale MISR while S2 starts from the seed, and M1/M2
+       mismatches on a fault-free array.
+     - high
+     - Every START seeds the MISR and clears R, the fail mask and the first
+       failing pair. Read data in flight at an abort are discarded.
+     - tile_d100_w13 (DR-8), top_mission (review). Not yet run.
+   * - DR-9
+     - In an event model at cap 4, AGE_LIMIT 31 gives a weight-16 domain 47 %
+       of the test time against 70 % among seven weight-1 domains. With seven
+       weight-16 domains, one weight-1 domain and AGE_LIMIT 63 the light domain
+       gets 6.0 % against 0.9 %.
+     - high
+     - AGE_LIMIT is 8 bits with a default of 255, and the specification states
+       that a small value overrides the weights.
+     - sched (dr9_mix_16_and_7x1, dr9_mix_7x16_and_1), sys_fair_mix1,
+       sys_fair_mix2. Not yet run.
+   * - DR-10
+     - A mission master that queues its requests runs at 90 % load. A forced
+       slot leaves one access queued until the next idle cycle, and a second
+       forced slot before that cycle makes an access wait two cycles (529 times
+       in one 4,096-word run).
+     - high
+     - A forced slot also needs the request to have been low at least once
+       since the previous forced slot.
+     - wrapper (DR-10), top_mission (review), sys_mission. Not yet run.
+   * - DR-11
+     - A 40-bit pass wraps after 1.5 million in-flight cycles of a weight-1
+       domain, while a 16,384-word run takes 2.4 million cycles at 90 % load.
+       The wrapped pass then wins every decision.
+     - medium
+     - Passes are 48 bits, clamped to the reference plus 2^40, with a common
+       offset of 2^46 subtracted when the reference reaches 2^47.
+     - sched (dr11_long_run, pass_offset). Not yet run.
+   * - DR-12
+     - A two-stage eight-way minimum needs about 2.65 ns, and pass plus
+       stride times n in one stage about 2.5 ns, against a 2.604 ns clock.
+     - medium
+     - The minimum takes three stages, and the charge is a register loaded
+       ahead of the pass adder.
+     - make synth timing report. Not yet run.
+   * - DR-13
+     - The per-tile flop budget of 3W + 70 leaves out the registered compare
+       and most control state. The real figure is nearer 4W + 135, or 711 at
+       W = 144.
+     - low
+     - The budget was restated.
+     - make synth cell and flop counts. Not yet run.
+   * - DR-14
+     - A forced slot at cycle t, a one-cycle mission reset at t+1 and a new run
+       forced at about t+20 give two forced slots within 32 cycles.
+     - low
+     - A mission reset loads the spacing counter as if a slot had just been
+       forced.
+     - tile_d100_w13 (DR-14), wrapper (DR-14), top_mission (review), spacing
+       assertion in the wrapper checker. Not yet run.
+   * - DR-15
+     - A restore on a port that is busy in every cycle never gets a slot, so
+       its array stays in flight for ever and holds a cap slot.
+     - high
+     - After STALL_LIMIT cycles without a grant the tile sends PARKED, stops
+       issuing and leaves the in-flight period with its map dirty. The
+       scheduler makes the array due again, the results unit marks it
+       starved, and a later START resumes the restore and then runs.
+     - tile_d100_w13 (DR-4), top_mission (review), parked state of
+       obm_tile_msg. Not yet run.
+   * - DR-16
+     - A run that detected a fault and was then aborted reports nothing, so the
+       fault is lost when aborts are frequent.
+     - medium
+     - ABORTED carries the fail mask and first pair of the compares completed
+       before the abort. The results unit counts a nonzero mask as a fail and
+       logs it.
+     - top_mission (abort_steps), top_detect. Not yet run.
+   * - DR-17
+     - After a bist reset, restoring arrays and new runs could exceed the cap,
+       and a START issued before a RESTORING arrives would be counted twice.
+     - high
+     - Restoring arrays are in flight and take cap slots, without exclusion.
+       The scheduler issues no START for 2 * NUM_ARRAYS + 4 * L + 16 cycles
+       after bist reset release (L tree levels).
+     - sched (dr6_restore), sys_sched (settle and restore), SETTLE_WINDOW
+       variant of obm_tile_msg. Not yet run.
+   * - DR-18
+     - A domain that stays idle for a long time keeps a low pass and then wins
+       every decision until it catches up, starving the others.
+     - medium
+     - A domain that becomes eligible with no array in flight has its pass
+       raised to the lowest pass among the other domains that are eligible or
+       have an array in flight.
+     - sched (idle_domain_return), sys_sched (idle return). Not yet run.
+   * - DR-19
+     - The due bit of an array can be lost or set twice around a START, an
+       expiry and an abort, so an array is either never retried or retried
+       after a soft disable.
+     - medium
+     - START clears the due bit. An expiry or a software request sets it, even
+       in flight, and wins over a START in the same cycle. ABORTED for a mission
+       write or a stall and PARKED set it again. ABORTED for a soft disable
+       does not.
+     - sched (due_rule, dr5_short_period), sys_sched (starve and due). Not
+       yet run.
+
+Findings of the protocol models
+-------------------------------
+
+The two Murphi models in ``model/`` were written from the architecture before
+the RTL. Each finding below is a counterexample that a model produced, and
+``make -C model counterexamples`` reproduces it by turning the fix off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - A run aborts in M1 scan1, before it has changed anything, and the
+       sequencer signals reorganization for one cycle with a clean map. A
+       mission write to word 0 in that cycle is taken as an edge write. It
+       stores the data unchanged and steps the map, so word 0 then reads
+       complemented.
+     - high
+     - An edge write needs a dirty map as well as the reorganization signal.
+     - obm_wrapper_pipe (EDGE_NEEDS_DIRTY). Directed test not yet written.
+   * - DR-21
+     - A restore fetch for edge word e waits behind the mission. A mission
+       write to e makes the step, and the held fetch of e is granted in the
+       next cycle. Its write-back is then off the edge and refused, and the
+       restore stops.
+     - high
+     - A waiting restore fetch takes its address from the current edge in
+       every cycle until it is granted.
+     - obm_wrapper_pipe (FETCH_FOLLOWS_EDGE). Directed test not yet written.
+   * - DR-22
+     - After a bist reset a tile sends RESTORING and, after a mission reset,
+       ABORTED. A START issued before the RESTORING arrives meets the old
+       ABORTED, which the controller takes as the terminal event of the new
+       run. The run's own DONE then arrives for an array not in flight.
+     - high
+     - No START may be issued until every RESTORING has reached the
+       controller (the settle window).
+     - obm_tile_msg (SETTLE_WINDOW), sched (dr6_restore). Not yet run.
