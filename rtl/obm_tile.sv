@@ -92,7 +92,6 @@ module obm_tile
 
   obm_signature #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH),
       .EXTENDED_EN(EXTENDED_EN)
   ) u_signature (
       .clk_i(clk_i),
