@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy of\n"
+        "# the tree, never to the product, and must be caught by the test named in its row.\n")
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r" < ", " <= "),
+    ("gt-ge", r" > ", " >= "),
+    ("inc-dec", r"\+ 1\b", "- 1"),
+    ("dec-inc", r"- 1\b", "+ 1"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("band-bor", r" & ", " | "),
+    ("bor-band", r" \| ", " & "),
+    ("xor-and", r" \^ ", " & "),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-inv", r"~(?=[A-Za-z_(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|grant|start|abort|done|busy|enable|en|live|kill|"
+    r"dirty|reorg|drop|pending|active|wait|count|stall|due|inflight|pop|push|full|empty)\w*",
+    re.IGNORECASE)
+
+
+def candidate(text):
+    """Return the first operator that applies to a logic line, or None."""
+    body = text.split("//")[0]
+    stripped = body.strip()
+    if not stripped or stripped.startswith(("module", "input", "output", "parameter",
+                                            "localparam", "import", "`", "typedef",
+                                            "function", "endfunction", "logic ")):
+        return None
+    for name, pattern, repl in OPERATORS:
+        if re.search(pattern, body):
+            return name, pattern, repl
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def shuf(lines, count, seed):
+    """Pick lines with coreutils shuf on a fixed random source."""
+    source = os.path.join("/tmp", f"obm_mutant_seed_{seed}")
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"][1:]) for row in rows], default=0)
+    pools = {"control": [], "data": []}
+    for path in args.files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                if (path, str(number)) in taken or candidate(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                pools[kind].append(f"{path}:{number}")
+    control_count = (args.count + 1) // 2
+    picks = [("control", p) for p in shuf(pools["control"], control_count, args.seed)]
+    picks += [("data", p) for p in shuf(pools["data"], args.count - len(picks), args.seed + 1)]
+    for kind, pick in picks:
+        path, number = pick.rsplit(":", 1)
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        name, pattern, repl = candidate(text)
+        new = re.sub(pattern, repl, text, count=1)
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": number,
+                     "kind": kind, "operator": name, "old": text.strip(), "new": new.strip(),
+                     "test": args.test, "waiver": ""})
+        print(f"drew M{next_id:02d} {path}:{number} {name}")
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row, build):
+    """Apply one mutant to a copy of the tree and run its test."""
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("Makefile", "rtl", "dv", "syn"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item))
+        elif os.path.exists(source):
+            shutil.copy(source, work)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    result = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", f"test-{row['test']}"],
+                            cwd=work, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "mutant.log"), "w") as handle:
+        handle.write(log)
+    if "build: " in log and re.search(r"%Error|error:", log) and "run: " not in log:
+        return row, "no build"
+    if result.returncode == 0:
+        return row, "survived"
+    return row, "killed"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: table is empty")
+        return 1 if not args.allow_empty else 0
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    os.makedirs(args.build, exist_ok=True)
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda r: run_one(r, os.path.abspath(args.build)), rows):
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} "
+                  f"test {row['test']}: {outcome}", flush=True)
+            outcomes.append((row, outcome))
+    survivors = [row for row, outcome in outcomes if outcome == "survived" and not row["waiver"]]
+    broken = [row for row, outcome in outcomes if outcome in ("no build", "line gone")]
+    waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"]]
+    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
+          f"{len(broken)} not built or line gone, of {len(outcomes)}")
+    if len(waived) > 2:
+        print("mutants: more than two waivers")
+        return 1
+    return 1 if survivors or broken else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--allow-empty", action="store_true")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
