@@ -29,7 +29,7 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
 
 TESTS :=
 
-.PHONY: all ci lint test elab model synth pnr mutants mutants-ci clean tools-check
+.PHONY: all ci lint test elab formal model synth pnr mutants mutants-ci clean tools-check
 all: lint test elab
 
 tools-check:
@@ -81,6 +81,10 @@ endef
 test: tools-check $(addprefix test-,$(TESTS))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
 	@echo "all tests passed: $(TESTS)"
+
+# Formal proofs of the wrapper
+formal:
+	$(MAKE) -C formal
 
 # Outside CI
 model:

@@ -283,14 +283,57 @@ and one XOR. The MISR update is RAM output, XOR, XOR, and the compare OR tree
 is registered behind it. The scheduler's pass adders start from registered
 charges, and both eight-way minimums take three stages.
 
-Not yet in RTL
+Wrapper proofs
 --------------
 
-* The results unit counts a fail and pushes the log for ABORTED with a nonzero
-  mask but not yet for PARKED with a nonzero mask, which the interface
-  specification requires.
-* The SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits are
-  planned and not yet written.
+``make formal`` proves the wrapper with SymbiYosys. The harness
+(formal/obm_wrapper_formal.sv) contains the wrapper and a RAM whose contents
+start arbitrary. The mission inputs, the mission reset, the whole test side
+(legal or illegal operations with any tag), ``map.reorg``, ``map.drop`` and the
+slot configuration are free. A shadow of every word is loaded from the RAM
+during each mission reset and follows every accepted mission write. Nothing is
+checked before the first mission reset. For the progress property a restore
+driver can take the test side. It fetches the edge, waits one cycle and writes
+the word back.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+p_raw_is_true_xor_pol  every raw word is its true value XOR P(a), in any map state
+p_clean_is_true        with a clean map every word holds its last mission-written
+                       value
+p_read_true            every mission read returns the last mission-written value
+p_read_once            exactly one read return for each accepted read
+p_map_canonical        0 < B < DEPTH exactly when P_low differs from P_high
+p_port_exclusive       the RAM serves the mission or the test, never both
+p_test_write_legal     a test write is a legal step and stores the complement of
+                       the stored word
+p_restore_bound        with the driver restoring and the mission idle, a dirty map
+                       is clean within 3 x DEPTH cycles
+=====================  ===========================================================
+
+Three helper invariants make the induction close. A live fetch holds the stored
+word, the driver's fetch is the wrapper's fetch of the edge, and three cycles are
+spent on each complemented word. Cover traces reach a complemented read, a
+write-back, an edge write, a refused write-back and a restore of exactly
+3 x DEPTH cycles, so the bound is tight. The same properties run in Verilator as
+temporal assertions under random traffic (``make test-formal_sim`` and
+``make test-formal_sim_fetch``).
+
+==============  =====================  ============  ===========================  ======
+Task            Size                   Engine        Depth                        Result
+==============  =====================  ============  ===========================  ======
+prove_forced    8 words, 4 bits        smtbmc yices  k-induction 8 (closes at 3)  pass
+prove_unforced  same, no forced slots  smtbmc yices  k-induction 8 (closes at 3)  pass
+prove_odd       6 words, 4 bits        smtbmc yices  k-induction 8 (closes at 3)  pass
+prove_refusal   8 words, 4 bits        smtbmc yices  k-induction 8                pass
+pdr_forced      8 words, 4 bits        abc pdr       unbounded                    pass
+cover_forced    8 words, 4 bits        smtbmc yices  cover 56, last hit 50        pass
+==============  =====================  ============  ===========================  ======
+
+The proofs leave out sizes other than 8 x 4 and 6 x 4, a progress bound under
+mission traffic or forced slots, and addresses at or above DEPTH, which an
+assumption excludes because they are a usage error.
 
 Protocol model
 --------------

@@ -261,8 +261,10 @@ fires. The sequencer never issues one in correct operation, so at the top level
 you only see the assertion.
 
 The fetch is live from the grant of its fetch read until the first of these:
-the grant of its write-back, an accepted mission write to the same address, a
-mission reset, or a drop by the sequencer (at an abort and during a bist reset).
+the grant of its write-back, an accepted mission write to the same address, an
+edge write during reorganization (whatever address the fetch holds, because the
+edge has moved), a mission reset, or a drop by the sequencer (at an abort and
+during a bist reset).
 Each fetch read replaces the outstanding fetch address. A
 mission write to the live fetch address kills the fetch, and the sequencer then
 drops the write-back and fetches again. Because nothing else writes the RAM, a
