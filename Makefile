@@ -11,6 +11,14 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 export TMPDIR ?= /tmp
 
+# Cache the compiled model code when ccache is installed. Paths are hashed relative
+# to the tree, so a mutant copy reuses every object it shares with the tests.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache,)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+
 RTL_F     := rtl/obm.f
 CHK_F     := rtl/obm_chk.f
 RAM_F     := rtl/obm_ram_generic.f

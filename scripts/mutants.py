@@ -134,8 +134,9 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
+    env = dict(os.environ, CCACHE_BASEDIR=work)
     result = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", f"test-{row['test']}"],
-                            cwd=work, capture_output=True, text=True)
+                            cwd=work, capture_output=True, text=True, env=env)
     log = result.stdout + result.stderr
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(log)
