@@ -489,7 +489,7 @@ SOFT (2)           an ABORT command
 STALLED (3)        no grant for STALL_LIMIT consecutive cycles, and every PARKED
 MISSION_RESET (4)  ``mission_rst_ni[k]`` during a run, a restore or a waiting START
 BIST_RESET (5)     RESTORING, and the ABORTED of a restore that began at bist
-                   reset release
+                   reset release and ended without a mission reset
 =================  ==========================================================
 
 In flight

@@ -114,6 +114,12 @@ module tb_tile
   bit ignore_bit_en = 1'b0;
   int unsigned ignore_addr = 0;
   int unsigned ignore_bit = 0;
+  longint unsigned write_cycles[$];
+  int unsigned write_addrs[$];
+  int unsigned clean_reorg_writes = 0;
+  int unsigned wb_refused_count = 0;
+  int unsigned review_passed = 0;
+  int unsigned review_failed = 0;
 
   function automatic word_t mask_w();
     return (WIDTH == MAXW) ? '1 : ((word_t'(1) << WIDTH) - 1);
@@ -217,6 +223,9 @@ module tb_tile
         known[m_addr] = 1'b1;
         mission_write_cycle = cycle;
         mission_writes++;
+        write_cycles.push_back(cycle);
+        write_addrs.push_back(int'(m_addr));
+        if (dut.map.reorg && !dut.map.dirty) clean_reorg_writes++;
       end else begin
         rd_expect.push_back(shadow[m_addr]);
         rd_known.push_back(known[m_addr]);
@@ -228,6 +237,7 @@ module tb_tile
       if (dut.ram_we) ram_writes++;
       else ram_reads++;
     end
+    if (dut.map.wb_refused) wb_refused_count++;
     if (dut.test.grant) begin
       if (ops_count == 0) first_access_cycle = cycle;
       ops_count++;
@@ -297,6 +307,8 @@ module tb_tile
     mission_writes = 0;
     reorg_addr.delete();
     reorg_down.delete();
+    write_cycles.delete();
+    write_addrs.delete();
   endtask
 
   task automatic start_run(obm_mode_e mode);
@@ -360,6 +372,11 @@ module tb_tile
     traffic = TRAFFIC_OFF;
     directed.delete();
     while (m_req || rd_expect.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_directed();
+    while (directed.size() != 0) @(posedge clk);
+    wait_idle_traffic();
   endtask
 
   task automatic mission_reset_pulse(int unsigned cycles);
@@ -828,6 +845,213 @@ module tb_tile
     clean_run("run after mission reset", MODE_BASE);
   endtask
 
+  // Report one review case and count it
+  task automatic review_result(string name, int errors_before);
+    if (errors == errors_before) begin
+      review_passed++;
+      $display("[%0d]   %s passed", cycle, name);
+    end else begin
+      review_failed++;
+      $display("[%0d]   %s FAILED with %0d errors", cycle, name, errors - errors_before);
+    end
+  endtask
+
+  task automatic push_write(int unsigned addr, longint unsigned not_before);
+    directed.push_back('{we: 1'b1, addr: addr, data: random_word(), not_before: not_before});
+  endtask
+
+  task automatic push_read(int unsigned addr);
+    directed.push_back('{we: 1'b0, addr: addr, data: '0, not_before: 0});
+  endtask
+
+  // Mission writes to word 0 right behind an abort, or in the last cycle of a restore
+  task automatic test_dr20();
+    trs_model model = new(DEPTH, WIDTH, 0);
+    string names[4] = '{"M1 scan1", "M3", "restore ending at B = 0",
+                        "restore ending at B = DEPTH"};
+    int unsigned elements[4] = '{0, 4, 1, 3};
+    $display("[%0d] DR-20: mission writes to word 0 while the map is clean after an abort", cycle);
+    for (int c = 0; c < 4; c++) begin
+      int errors_before = errors;
+      int unsigned hits_before;
+      int unsigned last_word = (c == 2) ? 0 : DEPTH - 1;
+      obm_evt_t e;
+      traffic = TRAFFIC_OFF;
+      abort_ops = op_index(model, elements[c], DEPTH / 2, 0);
+      abort_delay = 0;
+      abort_addr = DEPTH / 4;
+      abort_armed = 1'b1;
+      hits_before = clean_reorg_writes;
+      start_run(MODE_BASE);
+      if (c < 2) begin
+        // Queue the writes behind the abort write, which is accepted in this cycle
+        while (abort_armed) @(posedge clk);
+        for (int i = 0; i < 4; i++) push_write(0, 0);
+      end else begin
+        // Time the first write for the cycle after the last restore write-back
+        longint unsigned limit = cycle + 10 * DEPTH;
+        @(negedge clk);
+        while (!(dut.map.reorg && dut.test.req_valid && dut.test.req_write &&
+                 int'(dut.test.req_addr) == last_word && dut.test.req_down == (c == 2)) &&
+               cycle < limit)
+          @(negedge clk);
+        if (cycle >= limit) fail($sformatf("DR-20 %s: last restore write-back not seen", names[c]));
+        for (int i = 0; i < 4; i++) push_write(0, cycle + 1);
+      end
+      expect_event(EVT_ABORTED, CAUSE_MISSION_WRITE, e, 10 * DEPTH);
+      while (directed.size() != 0 || m_req) @(posedge clk);
+      push_read(0);
+      wait_directed();
+      if (e.fail_mask != '0) fail($sformatf("DR-20 %s: fault-free aborted run failed", names[c]));
+
+      // Check four writes to word 0 in consecutive cycles
+      if (write_addrs.size() != 5) begin
+        fail($sformatf("DR-20 %s: %0d mission writes, expected 5", names[c],
+                       write_addrs.size()));
+      end else begin
+        for (int i = 1; i < 5; i++) begin
+          if (write_addrs[i] != 0)
+            fail($sformatf("DR-20 %s: write %0d not to word 0", names[c], i));
+          if (write_cycles[i] != write_cycles[i-1] + 1 && (c < 2 || i > 1))
+            fail($sformatf("DR-20 %s: write %0d not in the next cycle", names[c], i));
+        end
+      end
+      if (c >= 2 && clean_reorg_writes == hits_before)
+        fail($sformatf("DR-20 %s: no write met the last restore cycle", names[c]));
+      if (word_t'(dut.u_ram.mem[0]) != shadow[0])
+        fail($sformatf("DR-20 %s: word 0 holds %h, last written %h", names[c],
+                       dut.u_ram.mem[0], shadow[0]));
+      check_contents({"DR-20 ", names[c]});
+      expect_quiet(20);
+      review_result({"DR-20 ", names[c]}, errors_before);
+    end
+  endtask
+
+  // Edge write while the restore fetch waits behind saturated reads
+  task automatic test_dr21();
+    trs_model model = new(DEPTH, WIDTH, 0);
+    obm_evt_t e;
+    int errors_before = errors;
+    int unsigned refused_before = wb_refused_count;
+    int unsigned edge_write_addr = DEPTH - 1;
+    bit edge_seen = 1'b0;
+    bit fetch_waiting = 1'b0;
+    bit edge_moved = 1'b0;
+    int unsigned reads_after = 0;
+    int unsigned next_addr = 0;
+    int unsigned follow_addr = 0;
+    bit next_fetch = 1'b0;
+    bit next_down = 1'b0;
+    $display("[%0d] DR-21: edge write while the restore fetch of word %0d waits", cycle,
+             DEPTH - 1);
+    traffic = TRAFFIC_OFF;
+    abort_ops = op_index(model, 2, DEPTH / 2, 0);
+    abort_delay = 0;
+    abort_addr = DEPTH / 4;
+    abort_armed = 1'b1;
+    start_run(MODE_BASE);
+
+    // Queue six reads, the edge write, two reads, then idle
+    while (abort_armed) @(posedge clk);
+    for (int i = 0; i < 6; i++) push_read($urandom_range(DEPTH - 1));
+    push_write(edge_write_addr, 0);
+    push_read($urandom_range(DEPTH - 1));
+    push_read(edge_write_addr);
+
+    // Find the edge write and the first grant after it
+    for (int i = 0; i < 100 && !edge_seen; i++) begin
+      @(posedge clk);
+      if (m_req && m_ready && m_we) begin
+        edge_seen = 1'b1;
+        fetch_waiting = dut.map.reorg && dut.test.req_valid && !dut.test.req_write &&
+            !dut.test.grant && int'(dut.test.req_addr) == edge_write_addr && dut.test.req_down;
+        edge_moved = dut.map.dirty && dut.map.edge_down &&
+            int'(dut.map.edge_addr) == edge_write_addr;
+      end else if (dut.test.grant && dut.map.reorg) begin
+        fail("DR-21: restore fetch granted before the edge write");
+        break;
+      end
+    end
+    if (!edge_seen) fail("DR-21: edge write not accepted");
+    for (int i = 0; i < 100 && edge_seen; i++) begin
+      @(posedge clk);
+      if (i == 0) follow_addr = int'(dut.test.req_addr);
+      if (dut.test.grant) begin
+        next_addr = int'(dut.test.req_addr);
+        next_fetch = !dut.test.req_write && dut.test.req_tag.fetch;
+        next_down = dut.test.req_down;
+        break;
+      end
+      if (m_req && m_ready && !m_we) reads_after++;
+    end
+    $display("[%0d]   DR-21: fetch waiting %0d at the edge write, at word %0d in the next cycle, %0d reads, granted at word %0d",
+             cycle, fetch_waiting, follow_addr, reads_after, next_addr);
+    if (!fetch_waiting) fail("DR-21: restore fetch of the last word was not waiting");
+    if (!edge_moved) fail("DR-21: edge write met a map whose edge was not the last word");
+    if (reads_after != 2) fail($sformatf("DR-21: %0d reads after the edge write", reads_after));
+    if (follow_addr != DEPTH - 2)
+      fail($sformatf("DR-21: fetch at word %0d in the cycle after the edge write", follow_addr));
+    if (!next_fetch || next_addr != DEPTH - 2 || !next_down)
+      fail($sformatf("DR-21: next grant fetch %0d word %0d down %0d, expected a fetch of %0d",
+                     next_fetch, next_addr, next_down, DEPTH - 2));
+
+    expect_event(EVT_ABORTED, CAUSE_MISSION_WRITE, e, 10 * DEPTH);
+    wait_directed();
+    if (wb_refused_count != refused_before)
+      fail($sformatf("DR-21: %0d write-backs refused", wb_refused_count - refused_before));
+    if (reorg_addr.size() != DEPTH - 1)
+      fail($sformatf("DR-21: %0d restore write-backs, expected %0d", reorg_addr.size(),
+                     DEPTH - 1));
+    check_contents("DR-21");
+    expect_quiet(20);
+    review_result("DR-21 fetch follows the edge", errors_before);
+  endtask
+
+  // Mission reset cuts the restore after a bist reset: one terminal event, then a run
+  task automatic test_dr22();
+    trs_model model = new(DEPTH, WIDTH, 0);
+    string names[2] = '{"reset after RESTORING was taken", "reset while RESTORING waits"};
+    $display("[%0d] DR-22: bist reset in M1 scan2, then a mission reset during the restore", cycle);
+    for (int c = 0; c < 2; c++) begin
+      int errors_before = errors;
+      obm_evt_t e;
+      traffic = TRAFFIC_OFF;
+      start_run(MODE_BASE);
+      while (ops_count < op_index(model, 1, DEPTH / 2, 0)) @(posedge clk);
+      if (c == 1) ready_pct = 0;
+      @(negedge clk);
+      bist_rst_n <= 1'b0;
+      repeat (3) @(negedge clk);
+      bist_rst_n <= 1'b1;
+      events.delete();
+      clear_counts();
+
+      if (c == 0) begin
+        expect_event(EVT_RESTORING, CAUSE_BIST_RESET, e, 100);
+      end else begin
+        while (!evt.valid) @(posedge clk);
+        if (evt.evt.kind != EVT_RESTORING) fail("DR-22: first event is not RESTORING");
+      end
+      if (!dut.map.dirty) fail("DR-22: restore already finished at the mission reset");
+      mission_reset_pulse(1);
+      if (c == 1) begin
+        repeat (10) @(posedge clk);
+        ready_pct = 70;
+        expect_event(EVT_RESTORING, CAUSE_BIST_RESET, e, 100);
+      end
+      expect_event(EVT_ABORTED, CAUSE_MISSION_RESET, e, 100);
+      if (e.fail_mask != '0) fail("DR-22: ABORTED carries a fail mask without a run");
+      expect_quiet(200);
+      if (dut.map.dirty) fail("DR-22: map dirty after the mission reset");
+
+      // Run a START to DONE after the terminal event
+      preload();
+      clean_run({"DR-22 run after ", names[c]}, MODE_BASE);
+      expect_quiet(20);
+      review_result({"DR-22 ", names[c]}, errors_before);
+    end
+  endtask
+
   // Random runs under mixed mission traffic, soft aborts and mission resets
   task automatic test_random(int unsigned iterations);
     int unsigned outcomes[4] = '{0, 0, 0, 0};
@@ -912,13 +1136,18 @@ module tb_tile
       test_bist_reset();
       test_abort_race();
       test_small_cases();
+      test_dr20();
+      test_dr21();
+      test_dr22();
       test_random(40);
     end
 
     expect_quiet(100);
-    if (errors == 0) $display("TEST PASSED: tile DEPTH %0d WIDTH %0d, %0d cycles", DEPTH,
-                              WIDTH, cycle);
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors == 0)
+      $display("TEST PASSED: tile DEPTH %0d WIDTH %0d, review cases %0d passed, %0d cycles",
+               DEPTH, WIDTH, review_passed, cycle);
+    else $display("TEST FAILED: %0d errors, review cases %0d passed %0d failed", errors,
+                  review_passed, review_failed);
     $finish;
   end
 

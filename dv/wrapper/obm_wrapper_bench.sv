@@ -12,7 +12,9 @@ module obm_wrapper_bench
 ) (
     input  bit clk,
     output bit done,
-    output bit failed
+    output bit failed,
+    output int unsigned review_passed,
+    output int unsigned review_failed
 );
 
   typedef logic [WIDTH-1:0] word_t;
@@ -1336,6 +1338,85 @@ module obm_wrapper_bench
     tmode = T_IDLE;
   endtask
 
+  // Report one review case and count it
+  function automatic void review_result(string name, int errors_before);
+    if (errors == errors_before) begin
+      review_passed++;
+      $display("[%s] %s passed (cycle %0d)", NAME, name, now);
+    end else begin
+      review_failed++;
+      $display("[%s] %s FAILED with %0d errors (cycle %0d)", NAME, name, errors - errors_before,
+               now);
+    end
+  endfunction
+
+  // Mission write under reorganization with a clean map, then a read of the same word
+  task automatic dr20_write(int addr);
+    word_t x = rand_word();
+    int b_before = int'(u_wrapper.b_q);
+    bit low_before = u_wrapper.p_low_q;
+    bit high_before = u_wrapper.p_high_q;
+    drive_mission(1'b1, addr, x);
+    cycles(1);
+    if (!s_accepted || !reorg)
+      error($sformatf("DR-20: write to word %0d not accepted under reorganization", addr));
+    if (s_kill) error($sformatf("DR-20: write to word %0d taken as an edge write", addr));
+    if (ram_wdata !== x)
+      error($sformatf("DR-20: word %0d stored %h, expected %h", addr, ram_wdata, x));
+    drive_mission(1'b0, addr, '0);
+    cycles(1);
+    drive_quiet();
+    if (int'(u_wrapper.b_q) != b_before || u_wrapper.p_low_q !== low_before ||
+        u_wrapper.p_high_q !== high_before || map_if.dirty)
+      error($sformatf("DR-20: write to word %0d moved the map to B %0d %0d/%0d", addr,
+                      u_wrapper.b_q, u_wrapper.p_low_q, u_wrapper.p_high_q));
+    cycles(1);
+    if (!m_rvalid || m_rdata !== x)
+      error($sformatf("DR-20: word %0d read back %h, expected %h", addr, m_rdata, x));
+    if (u_ram.mem[addr] !== x)
+      error($sformatf("DR-20: word %0d raw %h, expected %h", addr, u_ram.mem[addr], x));
+  endtask
+
+  task automatic phase_dr20();
+    int errors_before;
+    $display("[%s] DR-20: reorganization with a clean map, writes to the end words (cycle %0d)",
+             NAME, now);
+    set_mmode(M_OFF);
+    tmode = T_OFF;
+    drive_quiet();
+    set_allow_illegal(1'b0);
+
+    // Check a clean map at B = 0
+    errors_before = errors;
+    make_dirty(0, 1'b0);
+    if (mb != 0 || model_dirty()) error("DR-20 setup: map not clean at B = 0");
+    nx_reorg = 1'b1;
+    cycles(1);
+    dr20_write(0);
+    dr20_write(DEPTH - 1);
+    nx_reorg = 1'b0;
+    cycles(2);
+    full_check("DR-20 at B = 0");
+    review_result("DR-20 clean map at B = 0", errors_before);
+
+    // Check a clean map at B = DEPTH, left by two ascending scan2 passes
+    errors_before = errors;
+    make_dirty(DEPTH, 1'b0);
+    for (int a = 0; a < DEPTH; a++) step_word(a, 1'b0);
+    cycles(1);
+    if (mb != DEPTH || model_dirty()) error("DR-20 setup: map not clean at B = DEPTH");
+    nx_reorg = 1'b1;
+    cycles(1);
+    dr20_write(0);
+    dr20_write(DEPTH - 1);
+    nx_reorg = 1'b0;
+    cycles(2);
+    full_check("DR-20 at B = DEPTH");
+    review_result("DR-20 clean map at B = DEPTH", errors_before);
+    mmode = M_RANDOM;
+    tmode = T_IDLE;
+  endtask
+
   task automatic forced_case(string master, mission_mode_e mode, int unsigned load, int fw, bit en);
     reset_wait_stats();
     nx_force_en = en;
@@ -1451,6 +1532,7 @@ module obm_wrapper_bench
     phase_dr3();
     phase_dr14();
     phase_dr2();
+    phase_dr20();
     phase_forced();
     phase_resets();
 
@@ -1461,9 +1543,9 @@ module obm_wrapper_bench
     cycles(4);
     full_check("end");
     $display(
-        "[%s] end: %0d mission reads checked, %0d write-backs, %0d refused, %0d full checks, worst mission wait %0d (target 1), %0d errors",
+        "[%s] end: %0d mission reads checked, %0d write-backs, %0d refused, %0d full checks, worst mission wait %0d (target 1), review cases %0d passed %0d failed, %0d errors",
         NAME, st_mission_reads, st_wb_landed, st_wb_refused, st_full_checks, st_wait_max_all,
-        errors);
+        review_passed, review_failed, errors);
     failed = errors != 0;
     done   = 1'b1;
   end

@@ -9,6 +9,8 @@ module obm_wrapper_tb;
   bit clk = 1'b0;
   bit [NUM_BENCHES-1:0] done;
   bit [NUM_BENCHES-1:0] failed;
+  int unsigned review_passed[NUM_BENCHES];
+  int unsigned review_failed[NUM_BENCHES];
   int unsigned cycle = 0;
 
   always #1 clk = ~clk;
@@ -31,7 +33,9 @@ module obm_wrapper_tb;
   ) u_d64w8 (
       .clk(clk),
       .done(done[0]),
-      .failed(failed[0])
+      .failed(failed[0]),
+      .review_passed(review_passed[0]),
+      .review_failed(review_failed[0])
   );
 
   obm_wrapper_bench #(
@@ -43,7 +47,9 @@ module obm_wrapper_tb;
   ) u_d100w13 (
       .clk(clk),
       .done(done[1]),
-      .failed(failed[1])
+      .failed(failed[1]),
+      .review_passed(review_passed[1]),
+      .review_failed(review_failed[1])
   );
 
   obm_wrapper_bench #(
@@ -55,7 +61,9 @@ module obm_wrapper_tb;
   ) u_d9w144 (
       .clk(clk),
       .done(done[2]),
-      .failed(failed[2])
+      .failed(failed[2]),
+      .review_passed(review_passed[2]),
+      .review_failed(review_failed[2])
   );
 
   obm_wrapper_bench #(
@@ -67,7 +75,9 @@ module obm_wrapper_tb;
   ) u_d8w4 (
       .clk(clk),
       .done(done[3]),
-      .failed(failed[3])
+      .failed(failed[3]),
+      .review_passed(review_passed[3]),
+      .review_failed(review_failed[3])
   );
 
   obm_wrapper_bench #(
@@ -79,17 +89,27 @@ module obm_wrapper_tb;
   ) u_d64w144_noforce (
       .clk(clk),
       .done(done[4]),
-      .failed(failed[4])
+      .failed(failed[4]),
+      .review_passed(review_passed[4]),
+      .review_failed(review_failed[4])
   );
 
   // Collect the verdicts
   initial begin
+    int unsigned passed_cases = 0;
+    int unsigned failed_cases = 0;
     wait (&done);
     @(posedge clk);
+    for (int i = 0; i < NUM_BENCHES; i++) begin
+      passed_cases += review_passed[i];
+      failed_cases += review_failed[i];
+    end
     if (|failed) begin
-      $display("TEST FAILED: benches failing %b", failed);
+      $display("TEST FAILED: benches failing %b, review cases %0d passed %0d failed", failed,
+               passed_cases, failed_cases);
     end else begin
-      $display("TEST PASSED: %0d wrapper benches, %0d cycles", NUM_BENCHES, cycle);
+      $display("TEST PASSED: %0d wrapper benches, review cases %0d passed, %0d cycles",
+               NUM_BENCHES, passed_cases, cycle);
     end
     $finish;
   end
