@@ -1,0 +1,50 @@
+# Osier-MBIST synthesis and layout on ASAP7
+
+ifndef FLOW_HOME
+$(error FLOW_HOME must point at the OpenROAD flow directory)
+endif
+
+NUM_CORES ?= 4
+WORK_HOME ?= $(abspath ../build/syn)
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(NUM_CORES) WORK_HOME=$(WORK_HOME) TMPDIR=/tmp
+STA_NOISE = grep -v 'STA-1111\|STA-1140\|^read_liberty'
+
+FULL  = asap7/osier_full/base
+UNITS = asap7/osier_units/base
+PNR   = asap7/osier_pnr/base
+
+.PHONY: synth synth-full synth-units pnr
+
+synth: synth-full synth-units
+
+# Full 128-array build: netlist, timing by path group, cells and flops per tile
+synth-full:
+	@echo "synth: 128 arrays"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config.mk synth
+	@echo "synth: timing at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=1_synth.odb OBM_DESIGN_SDC=1_synth.sdc OBM_PLACED=0 run 2>&1 | $(STA_NOISE) \
+	  > $(WORK_HOME)/reports/$(FULL)/obm_timing.txt
+	grep -A12 '^max_delay/setup group\|^min_delay/hold group\|^worst slack\|^tns' \
+	  $(WORK_HOME)/reports/$(FULL)/obm_timing.txt
+	@echo "synth: cells and flops"
+	python3 report_area.py tiles $(WORK_HOME)/reports/$(FULL)/synth_stat.txt \
+	  $(WORK_HOME)/results/$(FULL)/1_2_yosys.v | tee $(WORK_HOME)/reports/$(FULL)/obm_area.txt
+
+# Reduced build kept per unit, for cells and flops by unit
+synth-units:
+	@echo "synth: 4 arrays kept per unit"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_units.mk synth
+	python3 report_area.py units $(WORK_HOME)/reports/$(UNITS)/synth_stat.txt \
+	  | tee $(WORK_HOME)/reports/$(UNITS)/obm_units.txt
+
+# Reduced 4-array build through the stock flow to a routed layout
+pnr:
+	@echo "pnr: 4 arrays (64x8, 100x13, 128x64, 256x32)"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_pnr.mk
+	@echo "pnr: timing of the routed layout at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_pnr.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=6_final.odb OBM_DESIGN_SDC=6_final.sdc OBM_PLACED=1 run 2>&1 | $(STA_NOISE) \
+	  > $(WORK_HOME)/reports/$(PNR)/obm_timing.txt
+	grep -A12 '^max_delay/setup group\|^min_delay/hold group\|^worst slack\|^tns' \
+	  $(WORK_HOME)/reports/$(PNR)/obm_timing.txt

@@ -1,0 +1,12 @@
+# Osier-MBIST on ASAP7, reduced 4-array build for layout (make pnr)
+
+export DESIGN_NICKNAME = osier_pnr
+
+include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))config.mk
+
+export VERILOG_TOP_PARAMS = REDUCED 1
+
+export CORE_UTILIZATION = 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
