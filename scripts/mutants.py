@@ -13,6 +13,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+TIMEOUT = 1200
 NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy of\n"
         "# the tree, never to the product, and must be caught by the test named in its row.\n")
 
@@ -135,8 +136,17 @@ def run_one(row, build):
     with open(target, "w") as handle:
         handle.writelines(lines)
     env = dict(os.environ, CCACHE_BASEDIR=work)
-    result = subprocess.run(["make", "-s", "BUILD=build", "JOBS=2", f"test-{row['test']}"],
-                            cwd=work, capture_output=True, text=True, env=env)
+    command = ["make", "-s", "BUILD=build", "JOBS=2", f"test-{row['test']}"]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, env=env,
+                                timeout=TIMEOUT, start_new_session=True)
+    except subprocess.TimeoutExpired as expired:
+        # A wall-clock time-out is never a kill. One before the test started is no build.
+        subprocess.run(["pkill", "-f", work], check=False)
+        partial = expired.stdout or b""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        return row, "timed out" if "run: " in partial else "no build"
     log = result.stdout + result.stderr
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(log)
@@ -162,7 +172,7 @@ def run(args):
                   f"test {row['test']}: {outcome}", flush=True)
             outcomes.append((row, outcome))
     survivors = [row for row, outcome in outcomes if outcome == "survived" and not row["waiver"]]
-    broken = [row for row, outcome in outcomes if outcome in ("no build", "line gone")]
+    broken = [row for row, outcome in outcomes if outcome in ("no build", "line gone", "timed out")]
     waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"]]
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
     print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
