@@ -85,6 +85,7 @@ test-$(1): $(BUILD)/$(1)/V$(2)
 endef
 
 -include $(sort $(wildcard dv/*/test.mk))
+include dv/coverage/coverage.mk
 
 test: tools-check $(addprefix test-,$(TESTS))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
@@ -110,8 +111,8 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Continuous integration: lint, test, elab and the mutants of units whose tests pass
-ci: lint test elab mutants-ci
+# Continuous integration
+ci: lint test elab formal coverage mutants-ci
 
 mutants-ci:
 	python3 scripts/mutants.py run --ci --build $(BUILD)/mutants --jobs $(JOBS)

@@ -116,6 +116,9 @@ def draw(args):
 
 def run_one(row, build):
     """Apply one mutant to a copy of the tree and run its test."""
+    if row["waiver"].startswith("eqy:"):
+        proof = argparse.Namespace(id=row["id"], build=build)
+        return row, "equivalent" if equiv(proof) == 0 else "not proved"
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -171,16 +174,43 @@ def run(args):
             print(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} "
                   f"test {row['test']}: {outcome}", flush=True)
             outcomes.append((row, outcome))
-    survivors = [row for row, outcome in outcomes if outcome == "survived" and not row["waiver"]]
-    broken = [row for row, outcome in outcomes if outcome in ("no build", "line gone", "timed out")]
-    waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"]]
-    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    print(f"mutants: {killed} killed, {len(survivors)} survived, {len(waived)} waived, "
-          f"{len(broken)} not built or line gone, of {len(outcomes)}")
+    killed = [row for row, outcome in outcomes if outcome == "killed"]
+    proved = [row for row, outcome in outcomes if outcome == "equivalent"]
+    waived = [row for row, outcome in outcomes
+              if outcome == "survived" and row["waiver"] and not row["waiver"].startswith("eqy:")]
+    failed = [row for row in rows if row not in killed + proved + waived]
+    print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
+          f"{len(failed)} survived, not built or not proved, of {len(outcomes)}")
+    for row in failed:
+        print(f"mutants: {row['id']} not caught")
     if len(waived) > 2:
         print("mutants: more than two waivers")
         return 1
-    return 1 if survivors or broken else 0
+    return 1 if failed else 0
+
+
+def equiv(args):
+    """Prove a surviving mutant equivalent with eqy, from dv/mutants/equiv/<id>.eqy."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    script = os.path.join(ROOT, "dv", "mutants", "equiv", f"{row['id']}.eqy")
+    work = os.path.abspath(os.path.join(args.build, "equiv", row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "mutant"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        print(f"equiv {row['id']}: line gone")
+        return 1
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(os.path.join(work, "mutant", os.path.basename(row["file"])), "w") as handle:
+        handle.writelines(lines)
+    print(f"equiv {row['id']}: eqy on {row['file']}:{row['line']}", flush=True)
+    result = subprocess.run(["eqy", "-f", script, "-d", "eqy"], cwd=work)
+    print(f"equiv {row['id']}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
+    return result.returncode
 
 
 def main():
@@ -198,10 +228,15 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--allow-empty", action="store_true")
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("id")
+    equiv_parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "equiv":
+        return equiv(args)
     return run(args)
 
 

@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+# RTL coverage over the test suite
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
+FIELD_RE = re.compile(r"\x01([^\x02]*)\x02([^\x01]*)")
+TEST_RULE_RE = re.compile(r"^test-([A-Za-z0-9_]+): (\S+)\s*$")
+LABEL_RE = re.compile(r"^\s*(c_\w+)\s*:\s*$")
+
+
+def log(message):
+    print(f"coverage: {message}", flush=True)
+
+
+def make_env():
+    # Drop the jobserver of the calling make, whose descriptors are not passed on
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def make_vars(build, vl_flags):
+    return [f"BUILD={build}", f"VL_FLAGS={vl_flags}", "JOBS=1"]
+
+
+def test_binaries(build, vl_flags, tests):
+    # Read the rule of every test-<name> target from the make database
+    result = subprocess.run(["make", "-pq"] + make_vars(build, vl_flags),
+                            capture_output=True, text=True, env=make_env())
+    rules = {}
+    for line in result.stdout.splitlines():
+        match = TEST_RULE_RE.match(line)
+        if match:
+            rules[match.group(1)] = match.group(2)
+    return {test: rules.get(test) for test in tests}
+
+
+def flags_changed(build, vl_flags):
+    # Compare the flags and configuration files with the last build, which make cannot see
+    stamp = vl_flags
+    for word in vl_flags.split():
+        if word.endswith(".vlt"):
+            with open(word) as handle:
+                stamp += "\n" + handle.read()
+    path = os.path.join(build, "flags.txt")
+    old = open(path).read() if os.path.exists(path) else None
+    return old != stamp, stamp
+
+
+def build_all(build, vl_flags, jobs, binaries):
+    # Start the large top-level builds first to shorten the tail
+    order = sorted(binaries, key=lambda path: (not re.search(r"/(top|sys)_", path),
+                                               "/tile_" not in path, path))
+    changed, stamp = flags_changed(build, vl_flags)
+    force = ["-B"] if changed else []
+    log(f"building {len(binaries)} binaries with {jobs} jobs" +
+        (", all again for new flags" if force else ""))
+    started = time.time()
+    with open(os.path.join(build, "build.log"), "w") as build_log:
+        command = ["make", "-k", f"-j{jobs}"] + force + make_vars(build, vl_flags) + order
+        process = subprocess.Popen(command, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, env=make_env())
+        for line in process.stdout:
+            build_log.write(line)
+            if line.startswith("build: "):
+                log(line.strip())
+        process.wait()
+    with open(os.path.join(build, "flags.txt"), "w") as handle:
+        handle.write(stamp)
+    log(f"builds finished in {time.time() - started:.0f} s")
+
+
+def link_tree(root, run_dir):
+    # Give each test its own working directory, so that its coverage.dat is its own
+    os.makedirs(run_dir, exist_ok=True)
+    for entry in os.listdir(root):
+        if entry in ("build", ".git") or entry.startswith("."):
+            continue
+        link = os.path.join(run_dir, entry)
+        if not os.path.lexists(link):
+            os.symlink(os.path.join(root, entry), link)
+
+
+def run_test(root, build, vl_flags, test, binary, timeout):
+    run_dir = os.path.join(build, "run", test)
+    link_tree(root, run_dir)
+    data = os.path.join(run_dir, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    started = time.time()
+    command = ["make", "-s", "-C", run_dir, "-o", binary] + make_vars(build, vl_flags) + \
+        [f"test-{test}"]
+    with open(os.path.join(run_dir, "make.log"), "w") as run_log:
+        try:
+            rc = subprocess.run(command, stdout=run_log, stderr=subprocess.STDOUT,
+                                env=make_env(), timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+    passed = rc == 0
+    with open(os.path.join(run_dir, "status"), "w") as status:
+        status.write(f"{rc}\n")
+    if not os.path.exists(data):
+        data = None
+    seconds = time.time() - started
+    log(f"run {test} {'passed' if passed else f'FAILED ({rc})'} in {seconds:.0f} s" +
+        ("" if data else ", no coverage data"))
+    return test, passed, rc, data, seconds
+
+
+def earlier_result(build, test):
+    # Take the result of the last run from its status file
+    run_dir = os.path.join(build, "run", test)
+    data = os.path.join(run_dir, "coverage.dat")
+    try:
+        with open(os.path.join(run_dir, "status")) as status:
+            rc = status.read().strip()
+    except OSError:
+        rc = "not run"
+    return test, rc == "0", rc, data if os.path.exists(data) else None, 0.0
+
+
+def parse_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = POINT_RE.match(line)
+            if not match:
+                continue
+            fields = dict(FIELD_RE.findall("\x01" + match.group(1).lstrip("\x01")))
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def source_lines(fields):
+    lines = set()
+    for part in fields.get("S", fields.get("l", "")).split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def is_rtl(path):
+    return path.startswith("rtl/") and path.endswith(".sv") and not path.endswith("_chk.sv")
+
+
+def read_exclusions(path):
+    # Each entry is file:line or file:first-last, then its reason
+    exclusions = defaultdict(set)
+    problems = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", parts[0])
+            if not match or len(parts) < 2:
+                problems.append(f"{path}:{number}: needs file:line and a reason")
+                continue
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            exclusions[match.group(1)].update(range(first, last + 1))
+    return exclusions, problems
+
+
+def score(points, exclusions):
+    # Lines: every source line of a line or branch point, hit when one of its points is.
+    # Branches: if/else and ?: arms, and every case item.
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    for fields, count in points:
+        path = fields.get("f", "")
+        kind = fields.get("t", "")
+        if not is_rtl(path) or kind not in ("line", "branch"):
+            continue
+        excluded = exclusions.get(path, set())
+        for line in source_lines(fields) - excluded:
+            lines[(path, line)] += count
+        if kind == "branch" or fields.get("o") == "case":
+            if int(fields.get("l", 0)) in excluded:
+                continue
+            key = (path, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+            branches[key] += count
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--vl-flags", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report on the data of the last run")
+    parser.add_argument("tests", nargs="+")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+    failures = []
+
+    # Map tests to binaries
+    binaries = test_binaries(build, args.vl_flags, args.tests)
+    for test, binary in binaries.items():
+        if not binary or not binary.startswith(build):
+            failures.append(f"{test}: no test binary found in the make rules")
+    runnable = {t: b for t, b in binaries.items() if b and b.startswith(build)}
+
+    # Build and run
+    if args.report_only:
+        outcomes = [earlier_result(build, test) for test in runnable]
+    else:
+        build_all(build, args.vl_flags, args.jobs, set(runnable.values()))
+        longest_first = sorted(runnable,
+                               key=lambda t: (not re.search(r"fair|detect|mission|sched", t), t))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_test, root, build, args.vl_flags, test, runnable[test],
+                                   args.timeout) for test in longest_first]
+            outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
+    results = {}
+    for test, passed, rc, data, _ in outcomes:
+        results[test] = (passed, data)
+        if args.report_only:
+            log(f"last run of {test} {'passed' if passed else f'FAILED ({rc})'}")
+        if not passed:
+            failures.append(f"{test}: test failed, see {build}/run/{test}/make.log")
+        elif not data:
+            failures.append(f"{test}: wrote no coverage data")
+
+    # Merge the passing tests
+    merged_inputs = [data for passed, data in results.values() if passed and data]
+    if not merged_inputs:
+        log("no coverage data to merge")
+        for failure in failures:
+            log(f"FAIL {failure}")
+        return 1
+    merged = os.path.join(build, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + merged_inputs, check=True)
+    subprocess.run(["verilator_coverage", "--write-info", os.path.join(build, "coverage.info"),
+                    merged], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
+                    "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+
+    exclusions, problems = read_exclusions(args.exclusions)
+    failures.extend(problems)
+    points = parse_points(merged)
+    lines, branches = score(points, exclusions)
+
+    # Report per file
+    print(f"{'file':34} {'lines':>15} {'branches':>15}")
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), count in lines.items():
+        per_file[path][0] += count > 0
+        per_file[path][1] += 1
+    for (path, *_), count in branches.items():
+        per_file[path][2] += count > 0
+        per_file[path][3] += 1
+    for path in sorted(per_file):
+        line_hit, line_total, branch_hit, branch_total = per_file[path]
+        print(f"{path:34} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
+              f" {branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+
+    # Check that every RTL file with logic was measured
+    listed = []
+    for file_list in ("rtl/obm.f", "rtl/obm_ram_generic.f"):
+        with open(file_list) as handle:
+            listed += [line.strip() for line in handle
+                       if line.strip() and not line.startswith("//")]
+    for path in listed:
+        if not is_rtl(path):
+            continue
+        with open(path) as handle:
+            has_logic = re.search(r"^\s*always", handle.read(), re.M)
+        if has_logic and path not in per_file:
+            failures.append(f"{path}: no coverage points, no test builds it")
+
+    line_hit = sum(1 for count in lines.values() if count > 0)
+    branch_hit = sum(1 for count in branches.values() if count > 0)
+    line_pct = percent(line_hit, len(lines))
+    branch_pct = percent(branch_hit, len(branches))
+    excluded_count = sum(len(v) for v in exclusions.values())
+    print(f"{'total':34} {line_hit:5}/{len(lines):<5} {line_pct:5.1f}%"
+          f" {branch_hit:5}/{len(branches):<5} {branch_pct:5.1f}%")
+    log(f"{excluded_count} source lines excluded, reasons in {args.exclusions}")
+
+    # Report what each passing test reaches alone
+    for test in sorted(results):
+        passed, data = results[test]
+        if not data:
+            continue
+        own_lines, own_branches = score(parse_points(data), exclusions)
+        own_line_hit = sum(1 for key, count in own_lines.items() if count > 0 and key in lines)
+        own_branch_hit = sum(1 for key, count in own_branches.items()
+                             if count > 0 and key in branches)
+        note = "" if passed else " (failed, not merged)"
+        log(f"alone {test:18} lines {percent(own_line_hit, len(lines)):5.1f}%"
+            f" branches {percent(own_branch_hit, len(branches)):5.1f}%{note}")
+
+    # Check the test plan cover points
+    with open(args.cover) as handle:
+        labels = [m.group(1) for m in (LABEL_RE.match(line) for line in handle) if m]
+    cover_counts = defaultdict(int)
+    checker_counts = defaultdict(int)
+    for fields, count in points:
+        if fields.get("t") != "user":
+            continue
+        if fields.get("f") == args.cover:
+            cover_counts[fields.get("o", "")] += count
+        elif is_rtl(fields.get("f", "").replace("_chk.sv", ".sv")):
+            checker_counts[(fields.get("f"), fields.get("l"))] += count
+    missed = [label for label in labels if cover_counts.get(label, 0) == 0]
+    for label in labels:
+        state = "hit" if cover_counts.get(label, 0) else "MISSED"
+        print(f"cover {label:34} {cover_counts.get(label, 0):10} {state}")
+    log(f"cover points: {len(labels) - len(missed)} hit, {len(missed)} missed")
+    checker_missed = sorted(key for key, count in checker_counts.items() if count == 0)
+    log(f"checker cover points: {len(checker_counts) - len(checker_missed)} hit, "
+        f"{len(checker_missed)} missed" +
+        "".join(f"\n  missed {path}:{line}" for path, line in checker_missed))
+
+    print(f"FIGURE coverage_line {line_pct:.1f} target {args.target:g}")
+    print(f"FIGURE coverage_branch {branch_pct:.1f} target {args.target:g}")
+    print(f"FIGURE cover_points_missed {len(missed)} target 0")
+
+    if line_pct < args.target:
+        failures.append(f"line coverage {line_pct:.1f}% is under {args.target:g}%")
+    if branch_pct < args.target:
+        failures.append(f"branch coverage {branch_pct:.1f}% is under {args.target:g}%")
+    for label in missed:
+        failures.append(f"cover point {label} never hit")
+    for failure in failures:
+        log(f"FAIL {failure}")
+    if failures:
+        return 1
+    log("PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
