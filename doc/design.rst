@@ -228,7 +228,8 @@ charge being stride times the domain's in-flight count, so the 48-bit pass adder
 starts from flops and a weight change is followed without extra logic. Two
 three-stage minimum trees (``obm_sched_min``) run every cycle. One ranks the
 eligible domains by a key of aged flag, pass, round-robin rank and index, so
-its minimum is the winner. The other finds the reference, the lowest pass among
+its minimum is the winner. An aged domain enters the key with a pass of 0, so
+aged domains are chosen round-robin whatever their passes. The other finds the reference, the lowest pass among
 domains that are eligible or have arrays in flight, which drives the clamp, the
 offset and the raise of a returning domain. A domain that rejoins during an
 offset waits (``raise_wait_q``) until the offset has passed through the

@@ -5,8 +5,8 @@ The architecture was reviewed before any RTL was written. Each finding below
 came with a concrete failing case, and the architecture was changed to remove
 it. The last column names the test or run that covers the finding. The test
 names are make targets (``make test-<name>``), and the text in parentheses names
-the step inside the test. Where a covering test has not yet passed in a full
-run, the row says "not yet run".
+the step inside the test. Every test named here passes in ``make test``, and
+the Murphi models pass in ``make model``.
 
 Findings
 --------
@@ -30,7 +30,7 @@ Findings
        full side. One dirty test drives the restore, its end, ABORTED and the
        restart. The wrapper refuses a write-back off the edge.
      - tile_d100_w13 (abort matrix), top_mission (review), wrapper (illegal),
-       canonical-map invariant in both Murphi models. Not yet run.
+       canonical-map invariant in both Murphi models.
    * - DR-2
      - Saturated reads and a write to word 7 every 8 cycles. The restore
        fetches word 7 in a forced slot, the write cancels the write-back, and
@@ -40,7 +40,7 @@ Findings
      - During a restore a mission write to the edge word makes the step
        itself. It is stored with the polarity after the step, which is 0, and
        B moves in the same cycle.
-     - tile_d100_w13 (DR-2), wrapper (DR-2), top_mission (review). Not yet run.
+     - tile_d100_w13 (DR-2), wrapper (DR-2), top_mission (review).
    * - DR-3
      - A restore holds a fetched write-back for word 0. A one-cycle mission
        reset clears the map, the mission writes word 0 in the first cycle
@@ -49,7 +49,7 @@ Findings
      - A mission reset drops every pending test operation in every sequencer
        state, and it kills the live fetch in the wrapper.
      - tile_d100_w13 (DR-3), wrapper (DR-3), top_mission (review), mission
-       reset rules of obm_wrapper_pipe. Not yet run.
+       reset rules of obm_wrapper_pipe.
    * - DR-4
      - With forced slots off, or on a port that never idles, a run is never
        granted a slot. It holds a cap slot for ever without status or
@@ -57,7 +57,7 @@ Findings
      - high
      - A STALL_LIMIT watchdog aborts the run with cause stalled, which counts
        toward starvation.
-     - tile_d100_w13 (DR-4), top_mission (review). Not yet run.
+     - tile_d100_w13 (DR-4), top_mission (review).
    * - DR-5
      - A domain period shorter than a run sets the due bit of an array in
        flight and a second START reaches a running tile. Each such pair of
@@ -65,7 +65,7 @@ Findings
      - high
      - An array in flight is never eligible. Its due bit stays set and is
        served after the terminal event.
-     - sched (dr5_short_period), sys_sched (short period). Not yet run.
+     - sched (dr5_short_period), sys_sched (short period).
    * - DR-6
      - Cap 4, four runs in M1 scan2, then a bist reset. The four tiles restore
        uncounted while four new runs start, so eight arrays test at once. A
@@ -76,15 +76,14 @@ Findings
        reset), and the controller counts it in flight. An ABORT cancels a
        waiting START.
      - sched (dr6_restore), top_mission (review), sys_sched (settle and
-       restore), obm_tile_msg. Not yet run.
+       restore), obm_tile_msg.
    * - DR-7
      - A decision for array 9 is in the scheduler pipeline when its domain is
        disabled. The ABORT sweep covers only arrays in flight, and START(9)
        goes out a cycle later.
      - medium
      - The issue stage checks every enable again in its own cycle.
-     - sched (dr7_disable_in_decision), sys_sched (disable in decision). Not
-       yet run.
+     - sched (dr7_disable_in_decision), sys_sched (disable in decision).
    * - DR-8
      - A run aborts after M2 scan1 has compressed two words. The next run's S1
        continues from the stale MISR while S2 starts from the seed, and M1/M2
@@ -92,7 +91,7 @@ Findings
      - high
      - Every START seeds the MISR and clears R, the fail mask and the first
        failing pair. Read data in flight at an abort are discarded.
-     - tile_d100_w13 (DR-8), top_mission (review). Not yet run.
+     - tile_d100_w13 (DR-8), top_mission (review).
    * - DR-9
      - In an event model at cap 4, AGE_LIMIT 31 gives a weight-16 domain 47 %
        of the test time against 70 % among seven weight-1 domains. With seven
@@ -102,7 +101,7 @@ Findings
      - AGE_LIMIT is 8 bits with a default of 255, and the specification states
        that a small value overrides the weights.
      - sched (dr9_mix_16_and_7x1, dr9_mix_7x16_and_1), sys_fair_mix1,
-       sys_fair_mix2. Not yet run.
+       sys_fair_mix2.
    * - DR-10
      - A mission master that queues its requests runs at 90 % load. A forced
        slot leaves one access queued until the next idle cycle, and a second
@@ -111,7 +110,7 @@ Findings
      - high
      - A forced slot also needs the request to have been low at least once
        since the previous forced slot.
-     - wrapper (DR-10), top_mission (review), sys_mission. Not yet run.
+     - wrapper (DR-10), top_mission (review), sys_mission.
    * - DR-11
      - A 40-bit pass wraps after 1.5 million in-flight cycles of a weight-1
        domain, while a 16,384-word run takes 2.4 million cycles at 90 % load.
@@ -119,21 +118,23 @@ Findings
      - medium
      - Passes are 48 bits, clamped to the reference plus 2^40, with a common
        offset of 2^46 subtracted when the reference reaches 2^47.
-     - sched (dr11_long_run, pass_offset). Not yet run.
+     - sched (dr11_long_run, pass_offset).
    * - DR-12
      - A two-stage eight-way minimum needs about 2.65 ns, and pass plus
        stride times n in one stage about 2.5 ns, against a 2.604 ns clock.
      - medium
      - The minimum takes three stages, and the charge is a register loaded
        ahead of the pass adder.
-     - make synth timing report. Not yet run.
+     - make synth timing report. Its one full run missed 2.604 ns in the RAM
+       mapping's bank select (see the README known issues), not in these stages.
    * - DR-13
      - The per-tile flop budget of 3W + 70 leaves out the registered compare
        and most control state. The real figure is nearer 4W + 135, or 711 at
        W = 144.
      - low
      - The budget was restated.
-     - make synth cell and flop counts. Not yet run.
+     - make synth cell and flop counts: 201 flops at W = 8 and 771 at
+       W = 144, above the restated budget (README known issues).
    * - DR-14
      - A forced slot at cycle t, a one-cycle mission reset at t+1 and a new run
        forced at about t+20 give two forced slots within 32 cycles.
@@ -141,7 +142,7 @@ Findings
      - A mission reset loads the spacing counter as if a slot had just been
        forced.
      - tile_d100_w13 (DR-14), wrapper (DR-14), top_mission (review), spacing
-       assertion in the wrapper checker. Not yet run.
+       assertion in the wrapper checker.
    * - DR-15
      - A restore on a port that is busy in every cycle never gets a slot, so
        its array stays in flight for ever and holds a cap slot.
@@ -151,7 +152,7 @@ Findings
        scheduler makes the array due again, the results unit marks it
        starved, and a later START resumes the restore and then runs.
      - tile_d100_w13 (DR-4), top_mission (review), parked state of
-       obm_tile_msg. Not yet run.
+       obm_tile_msg.
    * - DR-16
      - A run that detected a fault and was then aborted reports nothing, so the
        fault is lost when aborts are frequent.
@@ -159,7 +160,7 @@ Findings
      - ABORTED carries the fail mask and first pair of the compares completed
        before the abort. The results unit counts a nonzero mask as a fail and
        logs it.
-     - top_mission (abort_steps), top_detect. Not yet run.
+     - top_mission (abort_steps), top_detect.
    * - DR-17
      - After a bist reset, restoring arrays and new runs could exceed the cap,
        and a START issued before a RESTORING arrives would be counted twice.
@@ -168,7 +169,7 @@ Findings
        The scheduler issues no START for 2 * NUM_ARRAYS + 4 * L + 16 cycles
        after bist reset release (L tree levels).
      - sched (dr6_restore), sys_sched (settle and restore), SETTLE_WINDOW
-       variant of obm_tile_msg. Not yet run.
+       variant of obm_tile_msg.
    * - DR-18
      - A domain that stays idle for a long time keeps a low pass and then wins
        every decision until it catches up, starving the others.
@@ -176,7 +177,7 @@ Findings
      - A domain that becomes eligible with no array in flight has its pass
        raised to the lowest pass among the other domains that are eligible or
        have an array in flight.
-     - sched (idle_domain_return), sys_sched (idle return). Not yet run.
+     - sched (idle_domain_return), sys_sched (idle return).
    * - DR-19
      - The due bit of an array can be lost or set twice around a START, an
        expiry and an abort, so an array is either never retried or retried
@@ -186,8 +187,7 @@ Findings
        in flight, and wins over a START in the same cycle. ABORTED for a mission
        write or a stall and PARKED set it again. ABORTED for a soft disable
        does not.
-     - sched (due_rule, dr5_short_period), sys_sched (starve and due). Not
-       yet run.
+     - sched (due_rule, dr5_short_period), sys_sched (starve and due).
 
 Findings of the protocol models
 -------------------------------
@@ -213,7 +213,8 @@ the RTL. Each finding below is a counterexample that a model produced, and
        complemented.
      - high
      - An edge write needs a dirty map as well as the reorganization signal.
-     - obm_wrapper_pipe (EDGE_NEEDS_DIRTY). Directed test not yet written.
+     - obm_wrapper_pipe (EDGE_NEEDS_DIRTY), wrapper (DR-20), tile_d100_w13
+       and tile_d64_w8 (DR-20).
    * - DR-21
      - A restore fetch for edge word e waits behind the mission. A mission
        write to e makes the step, and the held fetch of e is granted in the
@@ -222,7 +223,8 @@ the RTL. Each finding below is a counterexample that a model produced, and
      - high
      - A waiting restore fetch takes its address from the current edge in
        every cycle until it is granted.
-     - obm_wrapper_pipe (FETCH_FOLLOWS_EDGE). Directed test not yet written.
+     - obm_wrapper_pipe (FETCH_FOLLOWS_EDGE), tile_d100_w13 and tile_d64_w8
+       (DR-21).
    * - DR-22
      - After a bist reset a tile sends RESTORING and, after a mission reset,
        ABORTED. A START issued before the RESTORING arrives meets the old
@@ -231,4 +233,5 @@ the RTL. Each finding below is a counterexample that a model produced, and
      - high
      - No START may be issued until every RESTORING has reached the
        controller (the settle window).
-     - obm_tile_msg (SETTLE_WINDOW), sched (dr6_restore). Not yet run.
+     - obm_tile_msg (SETTLE_WINDOW), sched (dr6_restore), tile_d100_w13 and
+       tile_d64_w8 (DR-22), sys_sched (settle window).

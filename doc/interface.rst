@@ -8,10 +8,10 @@ polarity map while part of it is complemented. A central controller chooses
 which arrays run, collects their results and holds the APB4 registers. This
 document gives everything you can see at the ports and registers of
 ``obm_top``, with the numbers and rules that a testbench or a reference model
-needs. The method is the one of the paper "Parallel transparent BIST of multiple
-embedded memory arrays" (IEEE Transactions on Computer-Aided Design, 2002),
-Sections IV, V and VIII, without its bit-serial scan chain and without its
-global MISR.
+needs. The method is the one of the TRSMarch paper on parallel transparent BIST
+of multiple embedded memory arrays (IEEE Transactions on Computer-Aided Design,
+2002), Sections IV, V and VIII, without its bit-serial scan chain and without
+its global MISR.
 
 Parameters
 ----------
