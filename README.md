@@ -49,8 +49,9 @@ table is [doc/design_review.rst](doc/design_review.rst). Software uses
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with read_slang, GNU make, gcc and
-Python 3. The continuous integration runs exactly this command:
+You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy
+with Yices, GNU make, gcc and Python 3 (ccache is used when installed). The
+continuous integration runs exactly this command:
 
     make ci
 
@@ -62,7 +63,9 @@ It runs these targets, which you can also run alone:
 | `make test` | every self-checking unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make test-<name>` | one test, for example `make test-wrapper` |
 | `make elab` | Yosys reads the whole design on every build option and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv to a copy of the tree and runs the test that must catch it |
+| `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits |
+| `make coverage` | line and branch coverage of rtl/ and the test plan's cover points, exclusions in dv/coverage/exclusions.txt |
+| `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv (deliberate test bugs) to a copy of the tree and runs the test that must catch it, or proves it equivalent with eqy |
 
 Outside the continuous integration:
 
@@ -95,7 +98,8 @@ Each figure below was printed by the make target in its row, on fixed seeds.
 | read faults detected in extended runs (40 of each) | reported | RDF, DRDF, IRF, RRF, CFrd, CFir, CFds 100 %, CFrr 85 % | `make test-top_detect` |
 | reads and writes per run at n = 64, 100, 128 and 4,096 | 10n and 4n base, 14n and 4n extended | exact | `make test-top_mission`, `make test-tile_d4096_w144` |
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
-| one-line RTL mutants | 30, at most two waived | MUTANTS | `make mutants` |
+| one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 1 proved equivalent with eqy (M18), 2 waived (M10, M16) | `make mutants` |
+| RTL line and branch coverage over the tests, and the test plan's 36 cover points | 90 %, every cover point hit | 98.8 % lines, 96.1 % branches, 36 of 36 cover points | `make coverage` |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | -575 ps (in to register), -275 ps (register to register), measured before the fix described under known issues | `make synth` |
 | flops per tile, without RAM storage | about 4W + 135 | 201 at W = 8, 771 at W = 144 | `make synth` |
 
@@ -113,7 +117,10 @@ The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 - `make synth` missed 2.604 ns on its one full run: -575 ps in to register and -275 ps register to register at the slow corner before placement, on the path from the mission request and the map boundary through the write-back check into the bank select of the ASAP7 RAM mapping (an unbuffered net with 38 loads). The bank select now loads every cycle, which takes the write enable off that path, but the full run (about 1 h 45 min) has not been repeated, so the fix is not measured.
 - Every tile is above the plan's flop budget of about 4W + 135: 201 flops at W = 8 (budget 167) and 771 at W = 144 (budget 711), measured by `make synth` before the last RAM mapping change. The signature unit alone is 3W + 16.
 - `make pnr` has not completed a run. After global routing the reduced build showed -148 ps setup slack from `bist_rst_ni` to `pready_o` and `pslverr_o`, with a reset input budget of 50 % of the period. The constraints now give resets 20 %, because they come from a synchronizer flop, and this has not been rerun. The reduced build has about 48,500 cells, above the 40,000-cell guide, because the controller alone has about 36,000. The gate-level test of the routed netlist (one top-level test, and reset from X in Icarus) has not been run.
-- Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed.
+- Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutant M16 (an extra iteration in the lowest-set-bit tree) is waived as equivalent: a Yosys SAT miter of the mutated module against the original proves it, but eqy's partition step did not finish on it. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place.
+- The coverage run does not count `obm_march_seq.sv` lines 96 and 100 to 113 as hit, although every value they produce is seen by the cover points. `obm_scheduler.sv` line 357 (a START held in the issue stage) and the CAP and WEIGHT clamps in `obm_apb_regs.sv` (lines 52 and 53) are not reached by any test. `make coverage` rebuilds every test with coverage on and takes the longest of the CI targets.
+- `make ci` took 39 minutes on a clean clone on an 8-core machine, above the half-hour aim. The coverage builds and the mutant builds take most of it.
+- The seven fakeram7 simulation models in syn/asap7 repeat one body with different sizes, because each must carry its macro's module name.
 - The scheduler testbench runs 32 arrays and the system tests 18, so the scheduler at 128 arrays is only elaborated, linted and synthesized. The network is tested at 128 arrays.
 - The tile testbench reads internal signals of the tile by hierarchical name, so renaming them breaks it.
 - A port that is never idle with a queuing master cannot be given a forced slot, because of the backlog-drain rule. A restore there parks (PARKED) and resumes at the next START, as specified.
