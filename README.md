@@ -51,9 +51,9 @@ table is [doc/design_review.rst](doc/design_review.rst). Software uses
 
 You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy
 with Yices, GNU make, gcc and Python 3 (ccache is used when installed). The
-continuous integration runs exactly this command:
+continuous integration (.ci/run) runs exactly this command:
 
-    make ci
+    make -j$(nproc) -k ci
 
 It runs these targets, which you can also run alone:
 
