@@ -1,4 +1,5 @@
 syn/asap7/obm_sram_1rw.sv
+syn/asap7/obm_fakeram7_model.sv
 syn/asap7/fakeram7_64x21.sv
 syn/asap7/fakeram7_64x25.sv
 syn/asap7/fakeram7_64x28.sv

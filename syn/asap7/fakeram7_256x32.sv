@@ -9,18 +9,16 @@ module fakeram7_256x32 (
     input  logic        ce_in
 );
 
-  logic [31:0] mem[256];
-
-  // Read data is only defined in the cycle after a read, so every other cycle returns X
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
+  obm_fakeram7_model #(
+      .WORDS(256),
+      .BITS (32)
+  ) u_model (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule

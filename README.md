@@ -120,7 +120,6 @@ The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 - Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutant M16 (an extra iteration in the lowest-set-bit tree) is waived as equivalent: a Yosys SAT miter of the mutated module against the original proves it, but eqy's partition step did not finish on it. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place.
 - The coverage run does not count `obm_march_seq.sv` lines 96 and 100 to 113 as hit, although every value they produce is seen by the cover points. `obm_scheduler.sv` line 357 (a START held in the issue stage) and the CAP and WEIGHT clamps in `obm_apb_regs.sv` (lines 52 and 53) are not reached by any test. `make coverage` rebuilds every test with coverage on and takes the longest of the CI targets.
 - `make ci` took 39 minutes on a clean clone on an 8-core machine, above the half-hour aim. The coverage builds and the mutant builds take most of it.
-- The seven fakeram7 simulation models in syn/asap7 repeat one body with different sizes, because each must carry its macro's module name.
 - The scheduler testbench runs 32 arrays and the system tests 18, so the scheduler at 128 arrays is only elaborated, linted and synthesized. The network is tested at 128 arrays.
 - The tile testbench reads internal signals of the tile by hierarchical name, so renaming them breaks it.
 - A port that is never idle with a queuing master cannot be given a forced slot, because of the backlog-drain rule. A restore there parks (PARKED) and resumes at the next START, as specified.
