@@ -37,7 +37,7 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
 
 TESTS :=
 
-.PHONY: all ci lint test elab formal model synth pnr mutants mutants-ci clean tools-check
+.PHONY: all ci lint test elab formal model synth pnr mutants clean tools-check
 all: lint test elab
 
 tools-check:
@@ -106,13 +106,10 @@ pnr:
 	$(MAKE) -C syn pnr
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
 
 # Continuous integration
-ci: lint test elab formal coverage mutants-ci
-
-mutants-ci:
-	python3 scripts/mutants.py run --ci --build $(BUILD)/mutants --jobs $(JOBS)
+ci: lint test elab formal coverage mutants

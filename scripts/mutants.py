@@ -223,7 +223,6 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
