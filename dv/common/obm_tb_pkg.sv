@@ -558,4 +558,6 @@ package obm_tb_pkg;
     endfunction
   endclass
 
+  `include "obm_ref_sched.svh"
+
 endpackage

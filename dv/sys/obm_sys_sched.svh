@@ -142,7 +142,7 @@ task automatic sched_short_period();
 
   // Compare the domains' shares and the run count with the scheduler model
   begin
-    obm_sched_model model = new(NUM_ARRAYS, DEPTH, DOMAIN);
+    obm_tb_pkg::obm_sched_model model = new(NUM_ARRAYS, DEPTH, DOMAIN);
     longint unsigned busy[OBM_NUM_DOMAINS];
     longint unsigned total = 0;
     longint unsigned model_runs = 0;
@@ -326,7 +326,7 @@ task automatic sched_small_age_limit();
   longint unsigned starts[OBM_NUM_DOMAINS] = '{default: 0};
   longint unsigned busy[OBM_NUM_DOMAINS];
   longint unsigned total = 0;
-  obm_sched_model model = new(NUM_ARRAYS, DEPTH, DOMAIN);
+  obm_tb_pkg::obm_sched_model model = new(NUM_ARRAYS, DEPTH, DOMAIN);
   $display("[%0t] AGE_LIMIT 1 with one weight-16 and seven weight-1 domains", $time);
   for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
     model.weight[d] = d == 7 ? 16 : 1;

@@ -188,7 +188,7 @@ task automatic test_fairness(int unsigned mix);
   longint unsigned total_busy = 0;
   longint unsigned total_accesses = 0;
   int unsigned weight_sum = 0;
-  obm_sched_model model;
+  obm_tb_pkg::obm_sched_model model;
   string name;
 
   void'($value$plusargs("window=%d", window));
