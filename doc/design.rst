@@ -190,7 +190,10 @@ obm_leaf and obm_tile
 ~~~~~~~~~~~~~~~~~~~~~
 
 The leaf registers the command from its parent node and decodes START and ABORT
-for its own index into one-cycle pulses. CONFIG is a broadcast that loads the
+for its own array number into one-cycle pulses. The array number comes in on the
+tile port ``array_id_i``, tied to a constant by ``obm_top``, rather than as a
+parameter. Synthesis folds the constant either way, and tiles of one shape then
+elaborate to one module, which keeps simulation builds of 128 arrays small. CONFIG is a broadcast that loads the
 tile configuration (force enable, FORCE_WAIT, STALL_LIMIT), which resets to the
 register defaults. The leaf's one-entry event slice takes the sequencer's event
 when empty and stamps the array index, and its ready comes from the full flag.

@@ -659,11 +659,15 @@ takes a few pipelined cycles:
 
 #. If any eligible domain has been passed over AGE_LIMIT decisions in a row,
    only such aged domains compete, and the first of them in round-robin order,
-   starting after the domain chosen last, is chosen whatever its pass.
+   starting after the domain chosen last (domain 7 after a bist reset, so the
+   order starts at domain 0), is chosen whatever its pass.
    Otherwise the eligible domain with the lowest pass is chosen, and ties go
    round-robin in the same order.
 #. Within the chosen domain, the first candidate after that domain's
    round-robin pointer, in ascending array order with wrap-around, is chosen.
+   Every array pointer resets to array 0, so after a bist reset a domain's
+   first pick is its lowest-numbered candidate above array 0, and array 0
+   comes last in that round.
 #. In the cycle it is issued, the START is checked again against the global,
    domain and array enables, the due bit, the in-flight bit, the in-flight count
    against CAP and the settle window. If any check fails, the decision is

@@ -3,18 +3,16 @@
 module obm_leaf
   import obm_pkg::*;
 #(
-    parameter int unsigned INDEX = 0,
     parameter bit FORCED_SLOT_EN = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [OBM_ARRAY_W-1:0] array_id_i,
     obm_cmd_if.dst cmd,
     obm_evt_if.src evt,
     obm_leaf_if.leaf leaf,
     obm_tile_cfg_if.leaf cfg
 );
-
-  localparam logic [OBM_ARRAY_W-1:0] ARRAY_ID = OBM_ARRAY_W'(INDEX);
 
   logic cmd_valid_q;
   obm_cmd_t cmd_q;
@@ -39,7 +37,7 @@ module obm_leaf
   end
 
   // Decode commands for this array
-  assign mine = cmd_valid_q && (cmd_q.array == ARRAY_ID);
+  assign mine = cmd_valid_q && (cmd_q.array == array_id_i);
   assign leaf.start = mine && (cmd_q.op == CMD_START);
   assign leaf.abort = mine && (cmd_q.op == CMD_ABORT);
   assign leaf.mode = cmd_q.mode;
@@ -70,7 +68,7 @@ module obm_leaf
       slice_full_q <= leaf.evt_valid;
       if (leaf.evt_valid) begin
         slice_evt_q <= leaf.evt;
-        slice_evt_q.array <= ARRAY_ID;
+        slice_evt_q.array <= array_id_i;
       end
     end else if (evt.ready) begin
       slice_full_q <= 1'b0;

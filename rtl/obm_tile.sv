@@ -3,25 +3,25 @@
 module obm_tile
   import obm_pkg::*;
 #(
-    parameter int unsigned INDEX = 0,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 8,
     parameter bit EXTENDED_EN = 1,
     parameter bit FORCED_SLOT_EN = 1,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
-    input  logic                      clk_i,
-    input  logic                      bist_rst_ni,
-    input  logic                      mission_rst_ni,
-    input  logic                      m_req_i,
-    input  logic                      m_we_i,
-    input  logic          [   AW-1:0] m_addr_i,
-    input  logic          [WIDTH-1:0] m_wdata_i,
-    output logic                      m_ready_o,
-    output logic          [WIDTH-1:0] m_rdata_o,
-    output logic                      m_rvalid_o,
-           obm_cmd_if.dst             cmd,
-           obm_evt_if.src             evt
+    input  logic                            clk_i,
+    input  logic                            bist_rst_ni,
+    input  logic                            mission_rst_ni,
+    input  logic          [OBM_ARRAY_W-1:0] array_id_i,
+    input  logic                            m_req_i,
+    input  logic                            m_we_i,
+    input  logic          [         AW-1:0] m_addr_i,
+    input  logic          [      WIDTH-1:0] m_wdata_i,
+    output logic                            m_ready_o,
+    output logic          [      WIDTH-1:0] m_rdata_o,
+    output logic                            m_rvalid_o,
+           obm_cmd_if.dst                   cmd,
+           obm_evt_if.src                   evt
 );
 
   obm_test_if #(
@@ -101,11 +101,11 @@ module obm_tile
   );
 
   obm_leaf #(
-      .INDEX(INDEX),
       .FORCED_SLOT_EN(FORCED_SLOT_EN)
   ) u_leaf (
       .clk_i(clk_i),
       .rst_ni(bist_rst_ni),
+      .array_id_i(array_id_i),
       .cmd(cmd),
       .evt(evt),
       .leaf(leaf.leaf),

@@ -2,19 +2,18 @@
 
 module obm_tile_chk
   import obm_pkg::*;
-#(
-    parameter int unsigned INDEX = 0
-) (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          start,
-    input logic          abort,
-    input logic          seq_evt_valid,
-    input logic          seq_evt_ready,
-    input obm_evt_kind_e seq_evt_kind,
-    input logic          evt_valid,
-    input logic          evt_ready,
-    input obm_evt_t      evt
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic          [OBM_ARRAY_W-1:0] array_id,
+    input logic                            start,
+    input logic                            abort,
+    input logic                            seq_evt_valid,
+    input logic                            seq_evt_ready,
+    input obm_evt_kind_e                   seq_evt_kind,
+    input logic                            evt_valid,
+    input logic                            evt_ready,
+    input obm_evt_t                        evt
 );
 
   obm_evt_kind_e kind_q;
@@ -41,8 +40,7 @@ module obm_tile_chk
   ));
 
   a_evt_array :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evt_valid |-> (evt.array == OBM_ARRAY_W'(INDEX)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid |-> (evt.array == array_id));
 
   // Slice takes one event at a time, in order
   a_slice_one_entry :
@@ -54,11 +52,10 @@ module obm_tile_chk
 
 endmodule
 
-bind obm_tile obm_tile_chk #(
-    .INDEX(INDEX)
-) u_tile_chk (
+bind obm_tile obm_tile_chk u_tile_chk (
     .clk_i(clk_i),
     .rst_ni(bist_rst_ni),
+    .array_id(array_id_i),
     .start(leaf.start),
     .abort(leaf.abort),
     .seq_evt_valid(leaf.evt_valid),

@@ -88,7 +88,6 @@ module obm_top
     logic [TILE_WIDTH-1:0] rdata;
 
     obm_tile #(
-        .INDEX         (k),
         .DEPTH         (TILE_DEPTH),
         .WIDTH         (TILE_WIDTH),
         .EXTENDED_EN   (EXTENDED_EN),
@@ -97,6 +96,7 @@ module obm_top
         .clk_i         (clk_i),
         .bist_rst_ni   (bist_rst_ni),
         .mission_rst_ni(mission_rst_ni[k]),
+        .array_id_i    (OBM_ARRAY_W'(k)),
         .m_req_i       (m_req_i[k]),
         .m_we_i        (m_we_i[k]),
         .m_addr_i      (m_addr_i[k*OBM_ADDR_W+:TILE_AW]),

@@ -47,7 +47,6 @@ module tb_tile
   obm_evt_if evt ();
 
   obm_tile #(
-      .INDEX(INDEX),
       .DEPTH(DEPTH),
       .WIDTH(WIDTH),
       .EXTENDED_EN(EXTENDED_EN),
@@ -56,6 +55,7 @@ module tb_tile
       .clk_i(clk),
       .bist_rst_ni(bist_rst_n),
       .mission_rst_ni(mission_rst_n),
+      .array_id_i(OBM_ARRAY_W'(INDEX)),
       .m_req_i(m_req),
       .m_we_i(m_we),
       .m_addr_i(m_addr),
