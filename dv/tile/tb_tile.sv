@@ -2,7 +2,7 @@
 
 module tb_tile
   import obm_pkg::*;
-  import tb_tile_pkg::*;
+  import obm_tb_pkg::*;
 #(
     parameter int unsigned DEPTH = 100,
     parameter int unsigned WIDTH = 13,
@@ -68,6 +68,7 @@ module tb_tile
   );
 
   // Testbench state
+  ram_state ram;
   longint unsigned cycle = 0;
   int errors = 0;
   word_t shadow[DEPTH];
@@ -81,12 +82,19 @@ module tb_tile
   int unsigned write_permille = 0;
   int unsigned ready_pct = 100;
   bit accepted_q = 1'b0;
+  bit accepted_we = 1'b0;
+  int accepted_addr = 0;
   int unsigned ops_count = 0;
-  int unsigned ram_reads = 0;
-  int unsigned ram_writes = 0;
+  int unsigned run_ops_total = 0;
+  int test_addr[$];
+  bit test_we[$];
+  event ops_tracked;
+  longint unsigned ram_reads_base = 0;
+  longint unsigned ram_writes_base = 0;
   int unsigned mission_reads = 0;
   int unsigned mission_writes = 0;
   int unsigned hot_phase = 0;
+  bit hot_down = 1'b0;
   longint unsigned start_cycle = 0;
   longint unsigned first_access_cycle = 0;
   longint unsigned final_read_cycle = 0;
@@ -109,11 +117,6 @@ module tb_tile
   int unsigned abort_ops = 0;
   int unsigned abort_delay = 0;
   int unsigned abort_addr = 0;
-  int unsigned reorg_addr[$];
-  bit reorg_down[$];
-  bit ignore_bit_en = 1'b0;
-  int unsigned ignore_addr = 0;
-  int unsigned ignore_bit = 0;
   longint unsigned write_cycles[$];
   int unsigned write_addrs[$];
   int unsigned clean_reorg_writes = 0;
@@ -121,14 +124,18 @@ module tb_tile
   int unsigned review_passed = 0;
   int unsigned review_failed = 0;
 
-  function automatic word_t mask_w();
-    return (WIDTH == MAXW) ? '1 : ((word_t'(1) << WIDTH) - 1);
+  function automatic word_t random_word();
+    return ram.random_word();
   endfunction
 
-  function automatic word_t random_word();
-    word_t w;
-    for (int i = 0; i < MAXW; i += 32) w[i+:32] = $urandom;
-    return w & mask_w();
+  // Edge of the restore under way: the complemented word nearest the break, in the
+  // direction that the model gives for the hot-edge test
+  function automatic int hot_edge();
+    int edge_word = -1;
+    for (int a = 0; a < int'(DEPTH); a++) begin
+      if (known[a] && ram.mem[a] != shadow[a] && (edge_word < 0 || hot_down)) edge_word = a;
+    end
+    return edge_word;
   endfunction
 
   // Fail and report
@@ -137,9 +144,38 @@ module tb_tile
     $display("[%0d] ERROR: %s", cycle, msg);
   endtask
 
+  // Take the test operation of the last cycle from the RAM model. The port carries one
+  // access per cycle, so a logged access that the mission did not make is a test grant.
+  task automatic track_test_ops();
+    if (ram.log_addr.size() > 1) fail("more than one RAM access in a cycle");
+    if (accepted_q && ram.log_addr.size() == 0) fail("accepted mission access missing at the RAM");
+    if (accepted_q && ram.log_addr.size() != 0 &&
+        (ram.log_we[0] != accepted_we || ram.log_addr[0] != accepted_addr))
+      fail($sformatf("mission %s of word %0d reached the RAM as %s of word %0d",
+                     accepted_we ? "write" : "read", accepted_addr, ram.log_we[0] ? "write" : "read",
+                     ram.log_addr[0]));
+    if (ram.log_addr.size() != 0 && !accepted_q) begin
+      if (ops_count == 0) first_access_cycle = cycle;
+      if (edge_armed && ops_count >= abort_ops && !ram.log_we[0]) begin
+        edge_fire_cycle = cycle + edge_delay;
+        edge_fire_addr = ram.log_addr[0];
+        edge_armed = 1'b0;
+        edge_pending = 1'b1;
+      end
+      test_addr.push_back(ram.log_addr[0]);
+      test_we.push_back(ram.log_we[0]);
+      ops_count++;
+      if (ops_count == run_ops_total) final_read_cycle = cycle;
+    end
+    ram.log_addr.delete();
+    ram.log_we.delete();
+    ->ops_tracked;
+  endtask
+
   // Mission driver
   always @(negedge clk) begin
     mission_op_t op;
+    if (monitor_on) track_test_ops();
     if (!(m_req && !accepted_q)) begin
       m_req <= 1'b0;
       m_we <= 1'b0;
@@ -180,9 +216,9 @@ module tb_tile
             m_req <= (hot_phase % 16 != 15);
             m_addr <= AW'($urandom_range(DEPTH - 1));
             hot_phase <= hot_phase + 1;
-            if (hot_phase % 8 == 7 && dut.map.dirty) begin
+            if (hot_phase % 8 == 7 && hot_edge() >= 0) begin
               m_we <= 1'b1;
-              m_addr <= dut.map.edge_addr;
+              m_addr <= AW'(hot_edge());
               m_wdata <= WIDTH'(random_word());
             end
           end
@@ -196,7 +232,7 @@ module tb_tile
     evt.ready <= ($urandom_range(99) < ready_pct);
   end
 
-  // Monitor: mission data, RAM pin counts, events
+  // Monitor: mission data, restore write-backs, forced slots, events
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
@@ -217,6 +253,8 @@ module tb_tile
       end
     end
     accepted_q = m_req && m_ready && mission_rst_n;
+    accepted_we = m_we;
+    accepted_addr = int'(m_addr);
     if (accepted_q) begin
       if (m_we) begin
         shadow[m_addr] = word_t'(m_wdata);
@@ -233,26 +271,7 @@ module tb_tile
       end
     end
 
-    if (dut.ram_ce) begin
-      if (dut.ram_we) ram_writes++;
-      else ram_reads++;
-    end
     if (dut.map.wb_refused) wb_refused_count++;
-    if (dut.test.grant) begin
-      if (ops_count == 0) first_access_cycle = cycle;
-      ops_count++;
-      if (dut.map.reorg && dut.test.req_write) begin
-        reorg_addr.push_back(int'(dut.test.req_addr));
-        reorg_down.push_back(dut.test.req_down);
-      end
-      if (dut.u_seq.cur_op_q.final_read && !dut.map.reorg) final_read_cycle = cycle;
-      if (edge_armed && dut.map.reorg && !dut.test.req_write) begin
-        edge_fire_cycle = cycle + edge_delay;
-        edge_fire_addr = int'(dut.test.req_addr);
-        edge_armed = 1'b0;
-        edge_pending = 1'b1;
-      end
-    end
 
     if (mission_rst_n && !after_mission_reset && !m_ready) begin
       if (forced_seen && (cycle - last_forced < 32)) begin
@@ -301,18 +320,20 @@ module tb_tile
 
   task automatic clear_counts();
     ops_count = 0;
-    ram_reads = 0;
-    ram_writes = 0;
+    test_addr.delete();
+    test_we.delete();
+    ram_reads_base = ram.reads;
+    ram_writes_base = ram.writes;
     mission_reads = 0;
     mission_writes = 0;
-    reorg_addr.delete();
-    reorg_down.delete();
     write_cycles.delete();
     write_addrs.delete();
   endtask
 
   task automatic start_run(obm_mode_e mode);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
     clear_counts();
+    run_ops_total = model.ops.size();
     send_cmd(CMD_START, mode);
   endtask
 
@@ -341,28 +362,37 @@ module tb_tile
     end
   endtask
 
-  // Memory contents against the shadow, only valid with a clean map
+  // Raw memory contents against the mission shadow. A dirty map leaves complemented words,
+  // so this also checks that the map is clean wherever the shadow is known.
   task automatic check_contents(string where);
     int bad = 0;
-    if (dut.map.dirty) fail({where, ": map still dirty"});
     for (int unsigned a = 0; a < DEPTH; a++) begin
-      word_t raw = word_t'(dut.u_ram.mem[a]);
-      word_t exp = shadow[a];
-      if (ignore_bit_en && a == ignore_addr) begin
-        raw[ignore_bit] = 1'b0;
-        exp[ignore_bit] = 1'b0;
-      end
-      if (known[a] && raw != exp) begin
-        if (bad < 4) fail($sformatf("%s: word %0d holds %h, expected %h", where, a, raw, exp));
+      if (known[a] && ram.mem[a] != shadow[a]) begin
+        if (bad < 4)
+          fail($sformatf("%s: word %0d holds %h, expected %h", where, a, ram.mem[a], shadow[a]));
         bad++;
       end
     end
   endtask
 
+  // Raw memory contents against a copy that the reference model ran on
+  task automatic check_model_contents(string where, ram_state expected);
+    int bad = 0;
+    foreach (expected.mem[a]) begin
+      if (ram.mem[a] != expected.mem[a]) begin
+        if (bad < 4)
+          fail($sformatf("%s: word %0d holds %h, model %h", where, a, ram.mem[a],
+                         expected.mem[a]));
+        bad++;
+      end
+    end
+  endtask
+
+  // Fill the memory through the RAM model, no access counted
   task automatic preload();
     for (int unsigned a = 0; a < DEPTH; a++) begin
       word_t w = random_word();
-      dut.u_ram.mem[a] = WIDTH'(w);
+      ram.mem[a] = w;
       shadow[a] = w;
       known[a] = 1'b1;
     end
@@ -390,20 +420,26 @@ module tb_tile
   endtask
 
   // Check the test accesses of a finished run against the model
-  task automatic check_counts(string name, trs_model model, int unsigned restored = 0);
-    int unsigned test_reads = ram_reads - mission_reads - restored;
-    int unsigned test_writes = ram_writes - mission_writes - restored;
+  task automatic check_counts(string name, trsmarch_model model, int unsigned restored = 0);
+    int test_reads = int'(ram.reads - ram_reads_base) - int'(mission_reads) - int'(restored);
+    int test_writes = int'(ram.writes - ram_writes_base) - int'(mission_writes) - int'(restored);
     $display("  %s: test reads %0d (model %0d), test writes %0d (model %0d)", name, test_reads,
              model.reads(), test_writes, model.writes());
     if (test_reads != model.reads() || test_writes != model.writes()) begin
       fail({name, ": access counts differ from the model"});
+    end
+    if (test_reads != (model.extended ? 14 : 10) * DEPTH || test_writes != 4 * DEPTH) begin
+      fail($sformatf("%s: access counts differ from the required %0d reads and %0d writes", name,
+                     (model.extended ? 14 : 10) * DEPTH, 4 * DEPTH));
     end
   endtask
 
   // One fault-free run with optional mission reads
   task automatic clean_run(string name, obm_mode_e mode, int unsigned reads_pct = 0,
                            bit print_timing = 0);
-    trs_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
+    ram_state copy = ram.clone();
+    run_result expected = model.execute(copy);
     obm_evt_t e;
     longint unsigned t0;
     if (reads_pct != 0) begin
@@ -414,9 +450,14 @@ module tb_tile
     t0 = cycle;
     expect_event(EVT_DONE, CAUSE_NONE, e);
     wait_idle_traffic();
-    if (e.fail || e.fail_mask != '0) fail({name, ": fault-free run failed"});
+    if (e.fail != (expected.fail_mask != '0) || e.fail_mask != expected.fail_mask ||
+        int'(e.first_pair) != expected.first_pair)
+      fail($sformatf("%s: mask %08b pair %0d, model mask %08b pair %0d", name, e.fail_mask,
+                     e.first_pair, expected.fail_mask, expected.first_pair));
     check_counts(name, model);
+    check_test_log(name, model, model.ops.size());
     check_contents(name);
+    if (mission_writes == 0) check_model_contents(name, copy);
     if (print_timing) begin
       $display("  %s: run took %0d cycles, model idle-port minimum %0d", name, cycle - t0,
                model.idle_cycles());
@@ -429,11 +470,8 @@ module tb_tile
 
   // Abort a run at op index k (plus delay cycles) with a mission write and check the restore
   task automatic abort_case(string name, obm_mode_e mode, int unsigned k, int unsigned delay,
-                            int unsigned addr, int expect_dir, int unsigned reads_pct,
-                            output obm_evt_t e);
-    trs_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
-    int unsigned complemented = 0;
-    bit pol[] = new[DEPTH];
+                            int unsigned addr, int unsigned reads_pct, output obm_evt_t e);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
     traffic = (reads_pct != 0) ? TRAFFIC_RANDOM : TRAFFIC_OFF;
     read_pct = reads_pct;
     abort_ops = k;
@@ -446,32 +484,99 @@ module tb_tile
     if (abort_armed) fail({name, ": abort write never issued"});
     abort_armed = 1'b0;
 
-    // Count the words the run left complemented
-    for (int unsigned j = 0; j < k && j < model.ops.size(); j++) begin
-      if (model.ops[j].write) pol[model.ops[j].addr] = !pol[model.ops[j].addr];
-    end
-    foreach (pol[a]) complemented += pol[a];
-    if (reorg_addr.size() != complemented) begin
-      fail($sformatf("%s: %0d restore write-backs, %0d words complemented", name,
-                     reorg_addr.size(), complemented));
-    end
-    for (int i = 0; i < reorg_addr.size(); i++) begin
-      bit down = (expect_dir < 0);
-      if (expect_dir == 0) fail({name, ": restore where none was expected"});
-      if (reorg_down[i] != down) fail({name, ": restore in the wrong direction"});
-      if (i > 0 && reorg_addr[i] != (down ? reorg_addr[i-1] - 1 : reorg_addr[i-1] + 1)) begin
-        fail({name, ": restore skipped a word"});
-      end
-    end
+    check_test_log(name, model, k);
     check_contents(name);
   endtask
 
-  // Op index of word i of element e at a given operation within the word
-  function automatic int unsigned op_index(trs_model model, int unsigned e, int unsigned i,
-                                           int unsigned slot);
-    bit scan2 = (e == 1 || e == 3 || e == 6 || e == 8);
-    int unsigned per_word = !scan2 ? 1 : (model.extended ? 3 : 2);
-    return model.element_start[e] + i * per_word + slot;
+  // True when the test log is the run cut after op p, then the model's restore of the map
+  // that the cut run left
+  function automatic bit cut_fits(trsmarch_model model, int p);
+    test_op_t restore[$];
+    if (p > test_addr.size() || p > model.ops.size()) return 1'b0;
+    for (int i = 0; i < p; i++) begin
+      if (test_we[i] != model.ops[i].we || test_addr[i] != model.ops[i].addr) return 1'b0;
+    end
+    model.restore_list(model.map_after(p), restore);
+    if (test_addr.size() != p + restore.size()) return 1'b0;
+    foreach (restore[i]) begin
+      if (test_we[p+i] != restore[i].we || test_addr[p+i] != restore[i].addr) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Latest cut that fits the test log, or -1. The restore of a word repeats the fetch and
+  // write-back of the run, so a cut a few operations earlier can fit as well.
+  function automatic int cut_point(trsmarch_model model);
+    int match = 0;
+    while (match < test_addr.size() && match < model.ops.size() &&
+           test_we[match] == model.ops[match].we && test_addr[match] == model.ops[match].addr)
+      match++;
+    for (int p = match; p >= 0 && p >= match - 4; p--) if (cut_fits(model, p)) return p;
+    return -1;
+  endfunction
+
+  // Test operations at the RAM of a run cut after op k, then its restore
+  task automatic check_test_log(string name, trsmarch_model model, int k);
+    if (!cut_fits(model, k)) begin
+      fail($sformatf("%s: %0d test operations do not form the run cut after op %0d and its restore",
+                     name, test_addr.size(), k));
+      for (int i = 0; i < test_addr.size() && i < model.ops.size(); i++) begin
+        if (test_we[i] != model.ops[i].we || test_addr[i] != model.ops[i].addr) begin
+          $display("  first difference from the run at op %0d: %s %0d, run %s %0d", i,
+                   test_we[i] ? "w" : "r", test_addr[i], model.ops[i].we ? "w" : "r",
+                   model.ops[i].addr);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Test write-backs logged from op k on
+  function automatic int writes_from(int k);
+    int count = 0;
+    for (int i = k; i < test_we.size(); i++) count += test_we[i];
+    return count;
+  endfunction
+
+  // Take the raw words as true after a mission reset and read each one through the port.
+  // Only a clean map returns every raw word unchanged.
+  task automatic check_clean_map(string where);
+    int errors_before = errors;
+    for (int unsigned a = 0; a < DEPTH; a++) begin
+      shadow[a] = ram.mem[a];
+      known[a] = 1'b1;
+      push_read(a);
+    end
+    wait_directed();
+    if (errors != errors_before) fail({where, ": map not clean after the mission reset"});
+  endtask
+
+  // True when the test log is a restore, one fetch and write-back per word walking to an end
+  // of the memory, then the first run_ops operations of a run
+  function automatic bit restore_then_run(trsmarch_model model, int run_ops);
+    int words = (test_addr.size() - run_ops) / 2;
+    int last;
+    if (words <= 0 || test_addr.size() != 2 * words + run_ops) return 1'b0;
+    for (int i = 0; i < words; i++) begin
+      int a = test_addr[2*i];
+      if (test_we[2*i] || !test_we[2*i+1] || test_addr[2*i+1] != a) return 1'b0;
+      if (i > 1 && a - test_addr[2*i-2] != test_addr[2*i-2] - test_addr[2*i-4]) return 1'b0;
+      if (i > 0 && (a - test_addr[2*i-2]) * (a - test_addr[2*i-2]) != 1) return 1'b0;
+    end
+    last = test_addr[2*words-1];
+    if (last != 0 && last != int'(DEPTH) - 1) return 1'b0;
+    for (int i = 0; i < run_ops; i++) begin
+      int at = 2 * words + i;
+      if (test_we[at] != model.ops[i].we || test_addr[at] != model.ops[i].addr) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Words stored complemented, which only a dirty map leaves
+  function automatic int complemented_words();
+    int count = 0;
+    for (int unsigned a = 0; a < DEPTH; a++) if (known[a] && ram.mem[a] != shadow[a]) count++;
+    return count;
   endfunction
 
   // Test groups
@@ -491,27 +596,24 @@ module tb_tile
 
   // Every element and phase, each after a completed run (DR-1), at 30% mission reads
   task automatic test_abort_matrix();
-    string names[10] = '{"M1 scan1", "M1 scan2", "M2 scan1", "M2 scan2", "M3", "M4 scan1",
-                         "M4 scan2", "M5 scan1", "M5 scan2", "M6"};
-    int dirs[10] = '{0, -1, -1, 1, 0, 0, 1, 1, -1, 0};
     string phase_names[4] = '{"read", "fetch", "gap", "write-back"};
-    trs_model model = new(DEPTH, WIDTH, EXTENDED_EN);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN);
     for (int pass = 0; pass < 2; pass++) begin
     int unsigned reads_pct = (pass == 0) ? 0 : 30;
     $display("[%0d] DR-1 abort matrix: mission write in every element and phase, %0d%% reads",
              cycle, reads_pct);
-    for (int unsigned e = 0; e < 10; e++) begin
-      bit scan2 = (e == 1 || e == 3 || e == 6 || e == 8);
-      int unsigned word = DEPTH / 3 + e;
-      int unsigned addr = (e >= 5) ? DEPTH - 1 - word : word;
+    for (int e = 0; e < TRS_STEPS; e++) begin
+      bit scan2 = trs_step_scan2(e);
+      int word = DEPTH / 3 + e;
+      int unsigned addr = model.ops[model.op_index(e, word)].addr;
       for (int unsigned ph = 0; ph < (scan2 ? 4 : 1); ph++) begin
-        int unsigned k = op_index(model, e, word, 0);
+        int unsigned k = model.op_index(e, word);
         int unsigned delay = 0;
         int unsigned target = $urandom_range(DEPTH - 1);
-        string name = $sformatf("%s %s", names[e], phase_names[ph]);
+        string name = $sformatf("%s %s", TRS_STEP_NAMES[e], phase_names[ph]);
         obm_evt_t ev;
         if (scan2) begin
-          int unsigned fetch_k = op_index(model, e, word, EXTENDED_EN ? 1 : 0);
+          int unsigned fetch_k = model.fetch_index(e, word);
           if (ph == 1) k = fetch_k;
           if (ph == 2) k = fetch_k + 1;
           if (ph == 3) begin
@@ -521,10 +623,10 @@ module tb_tile
           if (ph >= 2) target = addr;
         end
         clean_run({"before ", name}, MODE_EXTENDED, 20);
-        abort_case(name, MODE_EXTENDED, k, delay, target, dirs[e], reads_pct, ev);
+        abort_case(name, MODE_EXTENDED, k, delay, target, reads_pct, ev);
         if (ev.fail_mask != '0) fail({name, ": fault-free aborted run reports a failure"});
         $display("[%0d]   %s: ABORTED valid %0d cycles after the mission write, %0d words restored",
-                 cycle, name, evt_rise_cycle - mission_write_cycle, reorg_addr.size());
+                 cycle, name, evt_rise_cycle - mission_write_cycle, writes_from(k));
       end
     end
     end
@@ -532,10 +634,13 @@ module tb_tile
 
   // Hot edge word under saturated reads
   task automatic test_dr2();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
-    int unsigned k = op_index(model, 1, DEPTH / 2, 0);
+    int unsigned k = model.op_index(1, DEPTH / 2, 0);
+    test_op_t restore[$];
     $display("[%0d] DR-2: hot edge word under saturated reads, restore must finish", cycle);
+    model.restore_list(model.map_after(k), restore);
+    hot_down = restore[0].down;
     abort_ops = k;
     abort_delay = 0;
     abort_addr = 0;
@@ -547,17 +652,17 @@ module tb_tile
     wait_idle_traffic();
     check_contents("DR-2");
     $display("[%0d]   DR-2: restore finished, %0d test write-backs, %0d mission writes", cycle,
-             reorg_addr.size(), mission_writes);
+             writes_from(k), mission_writes);
   endtask
 
   // Mission write to the edge word in the restore gap, at the write-back, and after it
   task automatic test_edge_write();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
     int unsigned elements[3] = '{1, 3, 6};
     for (int unsigned delay = 0; delay < 3; delay++) begin
       $display("[%0d] edge write %0d cycles after a restore fetch", cycle, delay);
-      abort_ops = op_index(model, elements[delay], DEPTH / 2, 0);
+      abort_ops = model.op_index(elements[delay], DEPTH / 2, 0);
       abort_delay = 0;
       abort_addr = 1;
       abort_armed = 1'b1;
@@ -569,18 +674,18 @@ module tb_tile
       if (edge_armed || edge_pending) fail("edge write: never issued");
       check_contents("edge write");
       $display("[%0d]   edge write to word %0d, %0d words restored by write-back", cycle,
-               edge_fire_addr, reorg_addr.size());
+               edge_fire_addr, writes_from(abort_ops));
     end
   endtask
 
   // Mission reset while a restore write-back waits, then a write in the first cycle after
   task automatic test_dr3();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
     int unsigned word;
     word_t value;
     $display("[%0d] DR-3: mission reset in mid-restore, write in the first cycle after", cycle);
-    abort_ops = op_index(model, 1, DEPTH / 2, 0);
+    abort_ops = model.op_index(1, DEPTH / 2, 0);
     abort_delay = 0;
     abort_addr = 3;
     abort_armed = 1'b1;
@@ -600,19 +705,21 @@ module tb_tile
     if (!first_cycle_write) fail("DR-3: write not presented in the first cycle after");
     expect_event(EVT_ABORTED, CAUSE_MISSION_RESET, e, 100);
     repeat (20) @(posedge clk);
-    if (word_t'(dut.u_ram.mem[word]) != value) begin
+    if (ram.mem[word] != value) begin
       fail($sformatf("DR-3: word %0d lost the mission write after the reset", word));
     end
-    if (dut.map.dirty) fail("DR-3: map dirty after mission reset");
     $display("[%0d]   DR-3: write-back to word %0d dropped, mission value kept", cycle, word);
     wait_idle_traffic();
+    check_clean_map("DR-3");
     preload();
   endtask
 
   // Saturated port with forced slots off: the run aborts stalled, a restore parks
   task automatic test_dr4_parked();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
+    int unsigned parked_ops;
+    int complemented;
     $display("[%0d] DR-4: saturated port, forced slots off, STALL_LIMIT 300", cycle);
     send_cmd(CMD_CONFIG, MODE_BASE, 0, 32, 300);
     traffic = TRAFFIC_SATURATE;
@@ -625,24 +732,28 @@ module tb_tile
     check_contents("DR-4");
 
     $display("[%0d] parked: restore on a permanently busy port parks, START resumes", cycle);
-    abort_ops = op_index(model, 3, DEPTH / 2, 0);
+    abort_ops = model.op_index(3, DEPTH / 2, 0);
     abort_delay = 0;
     start_run(MODE_BASE);
     while (ops_count < abort_ops) @(posedge clk);
     traffic = TRAFFIC_SATURATE;
     expect_event(EVT_PARKED, CAUSE_STALLED, e, 2000);
     repeat (50) @(posedge clk);
-    if (!dut.map.dirty) fail("parked: map clean after PARKED");
-    if (dut.test.req_valid) fail("parked: still issuing after PARKED");
-    expect_quiet(10);
+
+    // Free the port: a parked tile must not issue, and its memory stays complemented
     wait_idle_traffic();
+    parked_ops = ops_count;
+    repeat (20) @(negedge clk);
+    complemented = complemented_words();
+    if (complemented == 0) fail("parked: memory restored at PARKED");
+    if (ops_count != parked_ops) fail("parked: test accesses on the idle port after PARKED");
+    expect_quiet(10);
     start_run(MODE_BASE);
     expect_event(EVT_DONE, CAUSE_NONE, e);
     if (e.fail) fail("parked: resumed run failed");
-    check_counts("parked", model, reorg_addr.size());
+    check_counts("parked", model, complemented);
     check_contents("parked");
-    $display("[%0d]   parked: START restored %0d words and ran to DONE", cycle,
-             reorg_addr.size());
+    $display("[%0d]   parked: START restored %0d words and ran to DONE", cycle, complemented);
     send_cmd(CMD_CONFIG, MODE_BASE, 1, 32, 4096);
   endtask
 
@@ -673,78 +784,74 @@ module tb_tile
 
   // Abort in mid-signature, then a fault-free run passes
   task automatic test_dr8();
-    trs_model model = new(DEPTH, WIDTH, 1);
+    trsmarch_model model = new(DEPTH, WIDTH, 1);
     obm_evt_t e;
+    int cut;
     $display("[%0d] DR-8: abort in mid-signature, then a fault-free run passes", cycle);
     start_run(MODE_EXTENDED);
-    while (ops_count < op_index(model, 2, DEPTH / 2, 0)) @(posedge clk);
+    while (ops_count < model.op_index(2, DEPTH / 2, 0)) @(posedge clk);
     send_cmd(CMD_ABORT);
     expect_event(EVT_ABORTED, CAUSE_SOFT, e);
     if (e.fail_mask != '0) fail("DR-8: fault-free aborted run reports a failure");
-    $display("  DR-8: ABORT command to ABORTED valid %0d cycles, %0d words restored",
-             evt_rise_cycle - command_cycle, reorg_addr.size());
+    cut = cut_point(model);
+    if (cut < 0) fail("DR-8: test operations are not a cut run and its restore");
+    $display("  DR-8: ABORT command to ABORTED valid %0d cycles, run cut after op %0d, %0d words restored",
+             evt_rise_cycle - command_cycle, cut, writes_from(cut));
     clean_run("DR-8 next run", MODE_EXTENDED);
   endtask
 
   // Stuck-at cell: full run mask, and the mask proved before an abort
   task automatic test_fault();
-    trs_model model = new(DEPTH, WIDTH, EXTENDED_EN);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN);
     obm_evt_t e;
-    obm_fail_mask_t expect_mask;
-    int unsigned first;
-    int unsigned k;
-    word_t mem[] = new[DEPTH];
-    int unsigned fault_addr = DEPTH / 4;
-    bit value = shadow[fault_addr][0];
-    $display("[%0d] fault: stuck-at-%0d cell at word %0d bit 0", cycle, value, fault_addr);
-    dut.u_ram.fault_en = 1'b1;
-    dut.u_ram.fault_addr = fault_addr;
-    dut.u_ram.fault_bit = 0;
-    dut.u_ram.fault_value = value;
-    model.fault_en = 1;
-    model.fault_addr = fault_addr;
-    model.fault_bit = 0;
-    model.fault_value = value;
-    ignore_bit_en = 1'b1;
-    ignore_addr = fault_addr;
-    ignore_bit = 0;
+    run_result expected;
+    ram_state copy;
+    int k;
+    fault_t f = '{kind: F_SAF, vword: DEPTH / 4, vbit: 0, aword: -1, abit: 0, avalue: 0,
+                  vvalue: 0, sense: 0, on_read: 0};
+    f.vvalue = shadow[f.vword][0];
+    $display("[%0d] fault: %s", cycle, fault_name(f));
+    ram.inject(f);
 
-    foreach (mem[a]) mem[a] = shadow[a];
-    expect_mask = model.run(mem, model.ops.size(), model.ops.size(), first);
+    // Run the model on a copy of the memory, then the tile
+    copy = ram.clone();
+    expected = model.execute(copy);
     start_run(MODE_EXTENDED);
     expect_event(EVT_DONE, CAUSE_NONE, e);
     $display("  fault: DONE mask %08b pair %0d, model mask %08b pair %0d", e.fail_mask,
-             e.first_pair, expect_mask, first);
-    if (e.fail_mask != expect_mask || !e.fail || int'(e.first_pair) != first) begin
+             e.first_pair, expected.fail_mask, expected.first_pair);
+    if (e.fail_mask != expected.fail_mask || !e.fail || int'(e.first_pair) != expected.first_pair)
+    begin
       fail("fault: DONE does not match the model");
     end
+    check_model_contents("fault run", copy);
 
+    // Count only compares whose closing read is well before the abort
     $display("[%0d] fault: a failure proved before an abort is reported in ABORTED", cycle);
-    k = op_index(model, 3, DEPTH / 2, 0);
-    foreach (mem[a]) mem[a] = shadow[a];
-    expect_mask = model.run(mem, k, k - 4, first);
-    abort_case("fault abort in M2 scan2", MODE_EXTENDED, k, 0, 7, 1, 0, e);
+    k = model.op_index(3, DEPTH / 2);
+    expected = model.execute(ram.clone(), k, k - 4);
+    abort_case("fault abort in M2 scan2", MODE_EXTENDED, k, 0, 7, 0, e);
     $display("  fault: ABORTED mask %08b pair %0d, model mask before the abort %08b pair %0d",
-             e.fail_mask, e.first_pair, expect_mask, first);
-    if (expect_mask == '0) fail("fault: model proves nothing before the abort");
-    if (e.fail_mask != expect_mask || !e.fail || int'(e.first_pair) != first) begin
+             e.fail_mask, e.first_pair, expected.fail_mask, expected.first_pair);
+    if (expected.fail_mask == '0) fail("fault: model proves nothing before the abort");
+    if (e.fail_mask != expected.fail_mask || !e.fail ||
+        int'(e.first_pair) != expected.first_pair) begin
       fail("fault: ABORTED does not carry the failure proved before the abort");
     end
-    dut.u_ram.fault_en = 1'b0;
-    ignore_bit_en = 1'b0;
+    ram.clear_faults();
     preload();
   endtask
 
   // START waiting behind a restore after bist reset, then ABORT, and then without ABORT
   task automatic test_bist_reset();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
     for (int pass = 0; pass < 3; pass++) begin
       string what = (pass == 0) ? "alone" : (pass == 1) ? "START waiting then ABORT" :
           "START waiting";
       $display("[%0d] bist reset in M2 scan2, %s", cycle, what);
       start_run(MODE_BASE);
-      while (ops_count < op_index(model, 3, DEPTH / 2, 0)) @(posedge clk);
+      while (ops_count < model.op_index(3, DEPTH / 2, 0)) @(posedge clk);
       traffic = TRAFFIC_RANDOM;
       read_pct = 90;
       // Hold the event port on the first pass so that ABORTED queues behind RESTORING
@@ -764,15 +871,14 @@ module tb_tile
       if (pass == 0) begin
         repeat (20) @(posedge clk);
         send_cmd(CMD_ABORT);
-        while (dut.map.dirty) @(posedge clk);
+        while (complemented_words() != 0) @(negedge clk);
         repeat (20) @(posedge clk);
         ready_pct = 70;
         expect_event(EVT_RESTORING, CAUSE_BIST_RESET, e, 100);
         expect_event(EVT_ABORTED, CAUSE_BIST_RESET, e);
       end else begin
+        if (complemented_words() == 0) fail("bist reset: restore finished before the START");
         send_cmd(CMD_START, MODE_BASE);
-        @(negedge clk);
-        if (!dut.u_seq.start_wait_q) fail("bist reset: START did not wait behind the restore");
         if (pass == 1) begin
           repeat (5) @(posedge clk);
           send_cmd(CMD_ABORT);
@@ -782,7 +888,9 @@ module tb_tile
           if (e.fail) fail("bist reset: run after restore failed");
         end
       end
-      if (reorg_addr.size() == 0) fail("bist reset: nothing restored");
+      if (!restore_then_run(model, pass == 2 ? model.ops.size() : 0))
+        fail($sformatf("bist reset: %0d test operations are not a restore and %0d run operations",
+                       test_addr.size(), pass == 2 ? model.ops.size() : 0));
       expect_quiet(200);
       wait_idle_traffic();
       check_contents("bist reset");
@@ -791,15 +899,15 @@ module tb_tile
 
   // ABORT one cycle before, with and after the final read
   task automatic test_abort_race();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
     int unsigned total = model.ops.size();
     for (int d = -1; d <= 1; d++) begin
       bit coincide = 1'b0;
       $display("[%0d] ABORT racing the final read, offset %0d", cycle, d);
       start_run(MODE_BASE);
-      @(negedge clk);
-      while (ops_count != total - 2 + d) @(negedge clk);
+      @(ops_tracked);
+      while (ops_count != total - 2 + d) @(ops_tracked);
       cmd.valid <= 1'b1;
       cmd.cmd <= '0;
       cmd.cmd.op <= CMD_ABORT;
@@ -817,7 +925,7 @@ module tb_tile
 
   // Small cases: ABORT to idle, START under mission reset, mission reset in a run
   task automatic test_small_cases();
-    trs_model model = new(DEPTH, WIDTH, EXTENDED_EN);
+    trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN);
     obm_evt_t e;
     $display("[%0d] ABORT to an idle tile is ignored", cycle);
     send_cmd(CMD_ABORT);
@@ -835,7 +943,7 @@ module tb_tile
 
     $display("[%0d] mission reset in M4 scan2", cycle);
     start_run(MODE_EXTENDED);
-    while (ops_count < op_index(model, 6, DEPTH / 2, 0)) @(posedge clk);
+    while (ops_count < model.op_index(6, DEPTH / 2, 0)) @(posedge clk);
     mission_reset_pulse(2);
     command_cycle = cycle - 1;
     expect_event(EVT_ABORTED, CAUSE_MISSION_RESET, e, 20);
@@ -866,7 +974,7 @@ module tb_tile
 
   // Mission writes to word 0 right behind an abort, or in the last cycle of a restore
   task automatic test_dr20();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     string names[4] = '{"M1 scan1", "M3", "restore ending at B = 0",
                         "restore ending at B = DEPTH"};
     int unsigned elements[4] = '{0, 4, 1, 3};
@@ -877,7 +985,7 @@ module tb_tile
       int unsigned last_word = (c == 2) ? 0 : DEPTH - 1;
       obm_evt_t e;
       traffic = TRAFFIC_OFF;
-      abort_ops = op_index(model, elements[c], DEPTH / 2, 0);
+      abort_ops = model.op_index(elements[c], DEPTH / 2, 0);
       abort_delay = 0;
       abort_addr = DEPTH / 4;
       abort_armed = 1'b1;
@@ -918,9 +1026,9 @@ module tb_tile
       end
       if (c >= 2 && clean_reorg_writes == hits_before)
         fail($sformatf("DR-20 %s: no write met the last restore cycle", names[c]));
-      if (word_t'(dut.u_ram.mem[0]) != shadow[0])
-        fail($sformatf("DR-20 %s: word 0 holds %h, last written %h", names[c],
-                       dut.u_ram.mem[0], shadow[0]));
+      if (ram.mem[0] != shadow[0])
+        fail($sformatf("DR-20 %s: word 0 holds %h, last written %h", names[c], ram.mem[0],
+                       shadow[0]));
       check_contents({"DR-20 ", names[c]});
       expect_quiet(20);
       review_result({"DR-20 ", names[c]}, errors_before);
@@ -929,7 +1037,7 @@ module tb_tile
 
   // Edge write while the restore fetch waits behind saturated reads
   task automatic test_dr21();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     obm_evt_t e;
     int errors_before = errors;
     int unsigned refused_before = wb_refused_count;
@@ -945,7 +1053,7 @@ module tb_tile
     $display("[%0d] DR-21: edge write while the restore fetch of word %0d waits", cycle,
              DEPTH - 1);
     traffic = TRAFFIC_OFF;
-    abort_ops = op_index(model, 2, DEPTH / 2, 0);
+    abort_ops = model.op_index(2, DEPTH / 2, 0);
     abort_delay = 0;
     abort_addr = DEPTH / 4;
     abort_armed = 1'b1;
@@ -999,8 +1107,8 @@ module tb_tile
     wait_directed();
     if (wb_refused_count != refused_before)
       fail($sformatf("DR-21: %0d write-backs refused", wb_refused_count - refused_before));
-    if (reorg_addr.size() != DEPTH - 1)
-      fail($sformatf("DR-21: %0d restore write-backs, expected %0d", reorg_addr.size(),
+    if (writes_from(abort_ops) != DEPTH - 1)
+      fail($sformatf("DR-21: %0d restore write-backs, expected %0d", writes_from(abort_ops),
                      DEPTH - 1));
     check_contents("DR-21");
     expect_quiet(20);
@@ -1009,7 +1117,7 @@ module tb_tile
 
   // Mission reset cuts the restore after a bist reset: one terminal event, then a run
   task automatic test_dr22();
-    trs_model model = new(DEPTH, WIDTH, 0);
+    trsmarch_model model = new(DEPTH, WIDTH, 0);
     string names[2] = '{"reset after RESTORING was taken", "reset while RESTORING waits"};
     $display("[%0d] DR-22: bist reset in M1 scan2, then a mission reset during the restore", cycle);
     for (int c = 0; c < 2; c++) begin
@@ -1017,7 +1125,7 @@ module tb_tile
       obm_evt_t e;
       traffic = TRAFFIC_OFF;
       start_run(MODE_BASE);
-      while (ops_count < op_index(model, 1, DEPTH / 2, 0)) @(posedge clk);
+      while (ops_count < model.op_index(1, DEPTH / 2, 0)) @(posedge clk);
       if (c == 1) ready_pct = 0;
       @(negedge clk);
       bist_rst_n <= 1'b0;
@@ -1032,7 +1140,7 @@ module tb_tile
         while (!evt.valid) @(posedge clk);
         if (evt.evt.kind != EVT_RESTORING) fail("DR-22: first event is not RESTORING");
       end
-      if (!dut.map.dirty) fail("DR-22: restore already finished at the mission reset");
+      if (complemented_words() == 0) fail("DR-22: restore already finished at the mission reset");
       mission_reset_pulse(1);
       if (c == 1) begin
         repeat (10) @(posedge clk);
@@ -1042,7 +1150,7 @@ module tb_tile
       expect_event(EVT_ABORTED, CAUSE_MISSION_RESET, e, 100);
       if (e.fail_mask != '0) fail("DR-22: ABORTED carries a fail mask without a run");
       expect_quiet(200);
-      if (dut.map.dirty) fail("DR-22: map dirty after the mission reset");
+      check_clean_map("DR-22");
 
       // Run a START to DONE after the terminal event
       preload();
@@ -1058,7 +1166,7 @@ module tb_tile
     $display("[%0d] random: %0d runs under mixed traffic", cycle, iterations);
     for (int unsigned i = 0; i < iterations; i++) begin
       obm_mode_e mode = obm_mode_e'($urandom_range(1));
-      trs_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
+      trsmarch_model model = new(DEPTH, WIDTH, EXTENDED_EN && mode == MODE_EXTENDED);
       int unsigned action = $urandom_range(9);
       obm_evt_t e;
       traffic = TRAFFIC_RANDOM;
@@ -1101,6 +1209,7 @@ module tb_tile
   initial begin
     string group;
     int unsigned seed;
+    int ram_index;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     bist_rst_n = 1'b0;
@@ -1113,6 +1222,12 @@ module tb_tile
     cmd.cmd = '0;
     evt.ready = 1'b1;
     repeat (5) @(negedge clk);
+
+    // Take the RAM model that the tile's memory registered
+    if (rams.num() != 1) $fatal(1, "TEST FAILED: %0d RAM models registered", rams.num());
+    void'(rams.first(ram_index));
+    ram = rams[ram_index];
+    ram.log_on = 1'b1;
     bist_rst_n = 1'b1;
     mission_rst_n = 1'b1;
     preload();
@@ -1143,6 +1258,7 @@ module tb_tile
     end
 
     expect_quiet(100);
+    errors += ram_errors;
     if (errors == 0)
       $display("TEST PASSED: tile DEPTH %0d WIDTH %0d, review cases %0d passed, %0d cycles",
                DEPTH, WIDTH, review_passed, cycle);

@@ -513,10 +513,8 @@ module obm_top_tb #(
 
   // Compare the test operation stream at the RAM with the element table
   function automatic void check_op_stream(int k, bit extended, string where);
-    test_op_t expected[$];
-    int pos = 0;
+    test_op_t expected[$] = model_of(k, extended).ops;
     int mismatches = 0;
-    trsmarch_model::op_list(DEPTH_T[k], extended, expected);
     checks++;
     if (rams[k].log_addr.size() != expected.size())
       fail($sformatf(

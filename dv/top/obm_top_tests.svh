@@ -4,34 +4,18 @@
     return condition ? if_true : if_false;
   endfunction
 
-  localparam int unsigned STEP_COUNT = 10;
-  localparam string STEP_NAMES[STEP_COUNT] = '{
-      "M1 scan1",
-      "M1 scan2",
-      "M2 scan1",
-      "M2 scan2",
-      "M3",
-      "M4 scan1",
-      "M4 scan2",
-      "M5 scan1",
-      "M5 scan2",
-      "M6"
-  };
+  // Reference model of each array and mode, built on first use
+  trsmarch_model models[N][2];
 
-  // Operations of one step of the element table
-  function automatic int step_size(int n, bit extended, int step);
-    bit scan2 = step inside {1, 3, 6, 8};
-    return scan2 ? (extended ? 3 * n : 2 * n) : n;
+  function automatic trsmarch_model model_of(int k, bit extended);
+    if (models[k][extended] == null)
+      models[k][extended] = new(int'(DEPTH_T[k]), int'(WIDTH_T[k]), extended);
+    return models[k][extended];
   endfunction
 
-  function automatic int step_start(int n, bit extended, int step);
-    int start = 0;
-    for (int s = 0; s < step; s++) start += step_size(n, extended, s);
-    return start;
-  endfunction
-
-  function automatic int run_ops(int n, bit extended);
-    return step_start(n, extended, STEP_COUNT);
+  // First operation of a step, in the base mode unless asked
+  function automatic int step_start(int k, int step, bit extended = 1'b0);
+    return model_of(k, extended).step_first[step];
   endfunction
 
   function automatic logic [31:0] array_bit(int k);
@@ -62,11 +46,13 @@
   task automatic run_clean(logic [31:0] mask, bit [7:0] extended, bit check_stream, string what,
                            int limit = 400_000, bit figures = 1'b0);
     snap_t start_snap[N];
+    run_result expected[N];
     counts_t c0[8];
     counts_t c1[8];
     for (int d = 0; d < 8; d++) read_counts(d, c0[d]);
     foreach (agents[k]) begin
       start_snap[k] = snap(k);
+      if (mask[k]) expected[k] = model_of(k, extended[DOMAIN_T[k]]).execute(rams[k].clone());
       if (check_stream && mask[k]) begin
         rams[k].log_addr.delete();
         rams[k].log_we.delete();
@@ -90,10 +76,14 @@
         int n = int'(DEPTH_T[k]);
         test_counts(k, start_snap[k], reads, writes);
         read_status(k, s);
-        check(s.outcome == OUTCOME_PASS && s.fail_mask == 0, $sformatf(
-              "%s: array %0d outcome %0d mask %h, expected pass", what, k, s.outcome, s.fail_mask));
+        check(s.outcome == OUTCOME_PASS && s.fail_mask == expected[k].fail_mask, $sformatf(
+              "%s: array %0d outcome %0d mask %h, model mask %h", what, k, s.outcome,
+              s.fail_mask, expected[k].fail_mask));
+        check(reads == expected[k].reads && writes == expected[k].writes, $sformatf(
+              "%s: array %0d test reads %0d writes %0d, model %0d and %0d", what, k, reads,
+              writes, expected[k].reads, expected[k].writes));
         check(reads == (ext ? 14 : 10) * n && writes == 4 * n, $sformatf(
-              "%s: array %0d test reads %0d writes %0d, expected %0d and %0d", what, k, reads,
+              "%s: array %0d test reads %0d writes %0d, required %0d and %0d", what, k, reads,
               writes, (ext ? 14 : 10) * n, 4 * n));
         if (figures) begin
           $display("FIGURE %s_run_reads_array%0d_n%0d %0d target %0d", choose(ext, "extended",
@@ -175,76 +165,33 @@
   endtask
 
   // Check the test operations of an aborted and retried run: the run in table order up to
-  // the abort, the restore as fetch and write-back pairs walking to the end of the array in
-  // the direction that the map requires, then the full retry. The sequencer may grant up to
-  // two more run operations after the aborting write.
-  function automatic string restore_error(int k, test_op_t expected[$], int step, int prefix,
-                                          int stop, output int words, output int first,
-                                          output int direction);
-    int n = int'(DEPTH_T[k]);
-    int last_write = -1;
-    for (int i = 0; i < prefix; i++) if (expected[i].we) last_write = expected[i].addr;
-    words = (stop - prefix) / 2;
-    case (step)
-      1: begin
-        direction = -1;
-        first = last_write;
-      end
-      2: begin
-        direction = -1;
-        first = n - 1;
-      end
-      3: begin
-        direction = 1;
-        first = last_write + 1;
-      end
-      6: begin
-        direction = 1;
-        first = last_write;
-      end
-      7: begin
-        direction = 1;
-        first = 0;
-      end
-      8: begin
-        direction = -1;
-        first = last_write - 1;
-      end
-      default: begin
-        direction = 0;
-        first = -1;
-      end
-    endcase
-    if ((stop - prefix) % 2 != 0) return "odd number of restore operations";
-    if (direction == 0) return words == 0 ? "" : "restore on a clean map";
-    if (words == 0) return "no restore";
-    if (first + direction * (words - 1) != (direction > 0 ? n - 1 : 0))
-      return "restore does not reach the end";
-    for (int i = 0; i < words; i++) begin
-      int at = prefix + 2 * i;
-      int addr = first + direction * i;
-      if (rams[k].log_we[at] || !rams[k].log_we[at+1] || rams[k].log_addr[at] != addr ||
-          rams[k].log_addr[at+1] != addr)
-        return $sformatf("restore pair %0d is %s %0d, %s %0d, expected word %0d", i,
-                         rams[k].log_we[at] ? "w" : "r", rams[k].log_addr[at],
-                         rams[k].log_we[at+1] ? "w" : "r", rams[k].log_addr[at+1], addr);
+  // the abort, the model's restore from the map that the run left, then the full retry.
+  // The sequencer may grant up to two more run operations after the aborting write.
+  function automatic string restore_error(int k, trsmarch_model model, int prefix, int stop,
+                                          output int words);
+    test_op_t restore[$];
+    model.restore_list(model.map_after(prefix), restore);
+    words = restore.size() / 2;
+    if (stop - prefix != restore.size())
+      return $sformatf("%0d restore operations, model %0d", stop - prefix, restore.size());
+    foreach (restore[i]) begin
+      if (rams[k].log_we[prefix+i] != restore[i].we || rams[k].log_addr[prefix+i] != restore[i].addr)
+        return $sformatf("restore operation %0d is %s %0d, model %s %0d", i,
+                         rams[k].log_we[prefix+i] ? "w" : "r", rams[k].log_addr[prefix+i],
+                         restore[i].we ? "w" : "r", restore[i].addr);
     end
     return "";
   endfunction
 
-  function automatic void check_restore(int k, bit extended, int step, bit aborted, string where);
-    test_op_t expected[$];
-    int n = int'(DEPTH_T[k]);
+  function automatic void check_restore(int k, bit extended, bit aborted, string where);
+    trsmarch_model model = model_of(k, extended);
     int total = rams[k].log_addr.size();
-    int retry = run_ops(n, extended);
+    int retry = model.ops.size();
     int stop = total - retry;
     int abort_point = aborted ? int'(directed_at[k]) : stop;
     string why = "";
     string first_why = "";
     int words;
-    int first;
-    int direction;
-    trsmarch_model::op_list(n, extended, expected);
     checks++;
     if (stop < 0 || abort_point > stop) begin
       fail($sformatf("%s: array %0d logged %0d test operations, abort after %0d", where, k,
@@ -252,14 +199,14 @@
       return;
     end
     for (int i = 0; i < retry; i++) begin
-      if (rams[k].log_we[stop+i] != expected[i].we || rams[k].log_addr[stop+i] != expected[i].addr)
-      begin
+      if (rams[k].log_we[stop+i] != model.ops[i].we ||
+          rams[k].log_addr[stop+i] != model.ops[i].addr) begin
         fail($sformatf("%s: array %0d retry operation %0d out of order", where, k, i));
         return;
       end
     end
     for (int i = 0; i < abort_point; i++) begin
-      if (rams[k].log_we[i] != expected[i].we || rams[k].log_addr[i] != expected[i].addr) begin
+      if (rams[k].log_we[i] != model.ops[i].we || rams[k].log_addr[i] != model.ops[i].addr) begin
         fail($sformatf("%s: array %0d run operation %0d out of order", where, k, i));
         return;
       end
@@ -267,15 +214,16 @@
     for (int extra = 0; extra <= 2; extra++) begin
       int prefix = abort_point + extra;
       if (prefix > stop) break;
-      if (extra > 0 && (rams[k].log_we[prefix-1] != expected[prefix-1].we ||
-                        rams[k].log_addr[prefix-1] != expected[prefix-1].addr))
+      if (extra > 0 && (rams[k].log_we[prefix-1] != model.ops[prefix-1].we ||
+                        rams[k].log_addr[prefix-1] != model.ops[prefix-1].addr))
         break;
-      why = restore_error(k, expected, step, prefix, stop, words, first, direction);
+      why = restore_error(k, model, prefix, stop, words);
       if (why == "") begin
-        if (direction != 0)
+        if (words != 0)
           $display("  %s: array %0d aborted after %0d operations (+%0d), restored %0d words %s from word %0d",
-                   where, k, abort_point, extra, words, choose(direction > 0, "upward", "downward"),
-                   first);
+                   where, k, abort_point, extra, words, choose(rams[k].log_addr[prefix] ==
+                   rams[k].log_addr[stop-1] - (words - 1), "upward", "downward"),
+                   rams[k].log_addr[prefix]);
         return;
       end
       if (extra == 0) first_why = $sformatf("%s (%0d operations after %0d)", why, stop - prefix,
@@ -291,7 +239,7 @@
     for (int mode = 0; mode < 2; mode++) begin
       bit ext = mode == 1;
       setup(16, ext ? 8'hff : 8'h00);
-      for (int step = 0; step <= STEP_COUNT + 1; step++) begin
+      for (int step = 0; step <= TRS_STEPS + 1; step++) begin
         counts_t c0[8];
         counts_t c1[8];
         string where;
@@ -302,16 +250,15 @@
         foreach (agents[k]) begin
           if (k > 1) continue;
           begin
-            int n = int'(DEPTH_T[k]);
             longint at;
             if (step == 0) at = 1;
-            else if (step > STEP_COUNT) at = run_ops(n, ext);
-            else at = step_start(n, ext, step - 1) + step_size(n, ext, step - 1) / 2 + k;
+            else if (step > TRS_STEPS) at = model_of(k, ext).ops.size();
+            else at = (step_start(k, step - 1, ext) + step_start(k, step, ext)) / 2 + k;
             arm(k, TRIG_WRITE, at);
           end
         end
-        where = step == 0 ? "first operation" : (step > STEP_COUNT ? "after the last read" :
-                                                 STEP_NAMES[step-1]);
+        where = step == 0 ? "first operation" : (step > TRS_STEPS ? "after the last read" :
+                                                 TRS_STEP_NAMES[step-1]);
         $display("[abort_steps] %s mode, mission write at %s", choose(ext, "extended", "base"), where);
         for (int k = 0; k < 2; k++) begin
           rams[k].log_addr.delete();
@@ -328,12 +275,11 @@
         foreach (agents[k]) agents[k].idle();
         wait_cycles(4);
         for (int k = 0; k < 2; k++)
-          check_restore(k, ext, step >= 1 && step <= STEP_COUNT ? step - 1 : 0, step <= STEP_COUNT,
-                        where);
+          check_restore(k, ext, step <= TRS_STEPS, where);
         for (int d = 0; d < 8; d++) read_counts(d, c1[d]);
         for (int k = 0; k < 2; k++) begin
           status_t s;
-          int expected_aborts = step > STEP_COUNT ? 0 : 1;
+          int expected_aborts = step > TRS_STEPS ? 0 : 1;
           read_status(k, s);
           check(s.outcome == OUTCOME_PASS, $sformatf("%s: array %0d outcome %0d after the retry",
                                                      where, k, s.outcome));
@@ -375,11 +321,11 @@
       int step = variant == 0 ? 1 : (variant == 1 ? 6 : 3);
       n = int'(DEPTH_T[k]);
       what = $sformatf("soft disable by %s in %s", choose(variant == 0, "array enable",
-                       choose(variant == 1, "domain enable", "global enable")), STEP_NAMES[step]);
+                       choose(variant == 1, "domain enable", "global enable")), TRS_STEP_NAMES[step]);
       $display("[corners] %s", what);
       read_counts(d, c0);
       agents[k].reads(400);
-      arm(k, TRIG_FLAG, step_start(n, 1'b0, step) + n);
+      arm(k, TRIG_FLAG, step_start(k, step) + n);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       case (variant)
@@ -410,7 +356,7 @@
       $display("[corners] %s", what);
       read_counts(d, c0);
       agents[k].reads(600);
-      arm(k, TRIG_WRITE, step_start(n, 1'b0, 1) + 3 * n / 2, 60);
+      arm(k, TRIG_WRITE, step_start(k, 1) + 3 * n / 2, 60);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       arm(k, TRIG_FLAG, 6);
@@ -444,17 +390,17 @@
     end
 
     // Mission write between a scan2 fetch and its write-back
-    for (int step = 1; step < STEP_COUNT; step++) begin
+    for (int step = 1; step < TRS_STEPS; step++) begin
       int k = 4;
       int d = int'(DOMAIN_T[k]);
       string what;
       if (!(step inside {1, 3, 6, 8})) continue;
       n = int'(DEPTH_T[k]);
-      what = $sformatf("mission write between fetch and write-back in %s", STEP_NAMES[step]);
+      what = $sformatf("mission write between fetch and write-back in %s", TRS_STEP_NAMES[step]);
       $display("[corners] %s", what);
       read_counts(d, c0);
-      trsmarch_model::op_list(n, 1'b0, trig_ops[k]);
-      arm(k, TRIG_FETCH_WRITE, step_start(n, 1'b0, step) + n / 2);
+      trig_ops[k] = model_of(k, 1'b0).ops;
+      arm(k, TRIG_FETCH_WRITE, step_start(k, step) + n / 2);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       wait_quiet(array_bit(k), 100_000, what);
@@ -541,7 +487,7 @@
       agents[1].reads(500);
       if (variant == 0) arm(0, TRIG_FLAG, n + n);
       else begin
-        arm(0, TRIG_WRITE, step_start(n, 1'b0, 3) + n, 5);
+        arm(0, TRIG_WRITE, step_start(0, 3) + n, 5);
       end
       arm(1, TRIG_FLAG, 2 * int'(DEPTH_T[1]));
       make_due(32'h3);
@@ -587,11 +533,11 @@
       agents[0].reads(500);
       agents[0].write_pm = 200;
       if (variant == 1) begin
-        arm(k, TRIG_FLAG, step_start(n, 1'b0, 3) + n / 2);
+        arm(k, TRIG_FLAG, step_start(k, 3) + n / 2);
         make_due(array_bit(k));
         wait_hit(k, 100_000);
       end else if (variant == 2) begin
-        arm(k, TRIG_WRITE, step_start(n, 1'b0, 1) + n, 0);
+        arm(k, TRIG_WRITE, step_start(k, 1) + n, 0);
         make_due(array_bit(k));
         wait_hit(k, 100_000);
         arm(k, TRIG_FLAG, 20);
@@ -715,11 +661,11 @@
     // DR-1 and DR-8: abort in every element after a completed run, then a clean run
     $display("[review] DR-1 and DR-8: abort in each step after a completed run");
     section_errors = errors;
-    for (int step = 0; step < STEP_COUNT; step++) begin
+    for (int step = 0; step < TRS_STEPS; step++) begin
       n = int'(DEPTH_T[3]);
       run_clean(array_bit(3), 8'h00, 1'b0, "DR-1 completed run");
       read_counts(3, c0);
-      arm(3, TRIG_WRITE, step_start(n, 1'b0, step) + (step == 2 ? 2 : 1));
+      arm(3, TRIG_WRITE, step_start(3, step) + (step == 2 ? 2 : 1));
       make_due(array_bit(3));
       wait_hit(3, 100_000);
       wait_quiet(array_bit(3), 100_000, "DR-1");
@@ -727,7 +673,7 @@
       read_status(3, s);
       check(s.outcome == OUTCOME_PASS && c1.aborts - c0.aborts == 1 && c1.runs - c0.runs == 1 &&
             c1.fails == c0.fails, $sformatf(
-            "DR-1/DR-8 %s: outcome %0d, %0d aborts, %0d runs, %0d fails", STEP_NAMES[step],
+            "DR-1/DR-8 %s: outcome %0d, %0d aborts, %0d runs, %0d fails", TRS_STEP_NAMES[step],
             s.outcome, c1.aborts - c0.aborts, c1.runs - c0.runs, c1.fails - c0.fails));
       void'(check_contents(3, "DR-1"));
     end
@@ -744,7 +690,7 @@
       setup(16, 8'h00, 1'b1, 1, 0);
       read_counts(k, c0);
       agents[k].reads(500);
-      arm(k, TRIG_WRITE, step_start(n, 1'b0, 1) + 80, 50);
+      arm(k, TRIG_WRITE, step_start(k, 1) + 80, 50);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       agents[k].reads(990);
@@ -781,7 +727,7 @@
       access_t acc;
       n = int'(DEPTH_T[k]);
       setup();
-      arm(k, TRIG_WRITE, step_start(n, 1'b0, 3) + n + 2 * rep, 1);
+      arm(k, TRIG_WRITE, step_start(k, 3) + n + 2 * rep, 1);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       arm(k, TRIG_FLAG, 1 + rep);
@@ -938,7 +884,7 @@
       setup(1, 8'h00, 1'b1, 32, 300);
       read_counts(0, c0);
       read_counts(3, other0);
-      arm(k, TRIG_WRITE, step_start(n, 1'b0, 1) + n, 10);
+      arm(k, TRIG_WRITE, step_start(k, 1) + n, 10);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       agents[k].reads(1000);
@@ -970,6 +916,7 @@
       int k = 5;
       int d = int'(DOMAIN_T[k]);
       fault_t f;
+      run_result expected;
       logic [31:0] entry;
       n = int'(DEPTH_T[k]);
       setup();
@@ -980,9 +927,13 @@
       f.vvalue = rams[k].mem[17][3];
       rams[k].inject(f);
       faulty[k] = 1'b1;
+
+      // Expect the compares closed by the middle of M3, where the disable is written
+      expected = model_of(k, 1'b0).execute(rams[k].clone(), step_start(k, 4) + n / 2);
+      check(expected.fail_mask != 0, "fail before abort: model proves nothing before the abort");
       reg_write(REG_ARRAY_EN, ~array_bit(k) & ('1 >> (32 - N)));
       reg_write(REG_ARRAY_EN, '1);
-      arm(k, TRIG_FLAG, step_start(n, 1'b0, 4) + n / 2);
+      arm(k, TRIG_FLAG, step_start(k, 4) + n / 2);
       make_due(array_bit(k));
       wait_hit(k, 100_000);
       reg_write(REG_ARRAY_EN, ~array_bit(k) & ('1 >> (32 - N)));
@@ -991,12 +942,13 @@
       read_counts(d, c1);
       reg_read(dreg(d, REG_IRQ_STATUS), v);
       reg_read(REG_LOG_ENTRY0, entry);
-      check(s.outcome == OUTCOME_ABORTED && s.cause == CAUSE_SOFT && s.fail_mask == 8'h02 &&
-            s.first_pair == 1 && c1.fails - c0.fails == 1 && c1.aborts - c0.aborts == 1 && v[0] &&
-            irq[d] && entry[31] && entry[6:0] == 7'(k) && entry[11] && entry[23:16] == 8'h02,
-            $sformatf(
-            "fail before abort: outcome %0d cause %0d mask %h pair %0d, %0d fails, irq %h, log %h",
-            s.outcome, s.cause, s.fail_mask, s.first_pair, c1.fails - c0.fails, v, entry));
+      check(s.outcome == OUTCOME_ABORTED && s.cause == CAUSE_SOFT &&
+            s.fail_mask == expected.fail_mask && s.first_pair == expected.first_pair &&
+            c1.fails - c0.fails == 1 && c1.aborts - c0.aborts == 1 && v[0] && irq[d] && entry[31] &&
+            entry[6:0] == 7'(k) && entry[11] && entry[23:16] == expected.fail_mask, $sformatf(
+            "fail before abort: outcome %0d cause %0d mask %h pair %0d, model mask %h pair %0d, %0d fails, irq %h, log %h",
+            s.outcome, s.cause, s.fail_mask, s.first_pair, expected.fail_mask,
+            expected.first_pair, c1.fails - c0.fails, v, entry));
       rams[k].clear_faults();
       reg_write(REG_ARRAY_EN, '1);
     end
