@@ -806,7 +806,7 @@ Offset  Register        Bits    Access    Reset               Field
         [k] (+4k)
 \                       3:2     RO        0                   OUTCOME of the last terminal event (0 none, 1 pass,
                                                               2 fail, 3 aborted or parked)
-\                       6:4     RO        0                   CAUSE of the last ABORTED or PARKED
+\                       6:4     RO        0                   CAUSE of the last ABORTED or PARKED, kept by DONE
 \                       15:8    RO        0                   FAIL_MASK of the last terminal event
 \                       18:16   RO        0                   FIRST_PAIR of the last terminal event
 \                       19      RO        0                   STARVED
