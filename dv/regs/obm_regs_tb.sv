@@ -382,6 +382,7 @@ module obm_regs_tb
     test_reset_ready();
     test_reset_values();
     test_access();
+    test_clamps();
     test_slverr();
     test_strobes();
     test_config();

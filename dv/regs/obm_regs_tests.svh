@@ -172,6 +172,25 @@ task automatic test_access();
   check_model("access types");
 endtask
 
+// Every CAP and WEIGHT field value, 0 reads back as 1 and values above 16 as 16
+task automatic test_clamps();
+  $display("[%0t] section: CAP and WEIGHT clamps", $time);
+  for (int unsigned value = 0; value < 32; value++) begin
+    int unsigned d = value % OBM_NUM_DOMAINS;
+    int unsigned clamped = (value == 0) ? 1 : (value > 16) ? 16 : value;
+    host.write(GLOBAL | REG_CTRL, 32'(value) << 8);
+    host.check(GLOBAL | REG_CTRL, 32'(clamped) << 8, '1, $sformatf("CTRL cap %0d", value));
+    host.write(dom_reg(d, REG_DCTRL), (32'(value) << 8) | 32'h0008_0000);
+    host.check(dom_reg(d, REG_DCTRL), (32'(clamped) << 8) | 32'h0008_0000, '1, $sformatf(
+               "DCTRL weight %0d", value));
+  end
+
+  // Restore the reset values
+  host.write(GLOBAL | REG_CTRL, 32'h0000_0400);
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) host.write(dom_reg(d, REG_DCTRL), DCTRL_RESET);
+  check_model("clamps");
+endtask
+
 // Unmapped addresses and unprivileged writes
 task automatic test_slverr();
   logic [15:0] unmapped[$] = '{

@@ -118,6 +118,17 @@ module obm_sched_tb;
   int unsigned     test_failures;
   string           summary        [ $];
 
+  // Commands and held STARTs seen by the issue-hold test
+  typedef struct {
+    int unsigned at;
+    obm_cmd_op_e op;
+    int unsigned array;
+  } sent_t;
+
+  bit              logging;
+  sent_t           sent           [ $];
+  int unsigned     held_cycles;
+
   task automatic fail(string reason);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
@@ -174,6 +185,7 @@ module obm_sched_tb;
     obm_cmd_t    c = cmd_if.cmd;
     int unsigned a = int'(c.array);
     if (!cmd_if.valid) return;
+    if (logging) sent.push_back('{at: cycle, op: c.op, array: a});
     if (c.op == CMD_START) begin
       if (a >= N) begin
         fail($sformatf("START to array %0d out of range", a));
@@ -380,10 +392,13 @@ module obm_sched_tb;
     end
   endtask
 
-  // One cycle: model the cycle that ended, compare, then drive the next one
-  task automatic step();
-    snapshot_t s = take_snapshot();
-    @(negedge clk);
+  // One cycle: model the cycle that ended, compare, then drive the next one. This runs in
+  // its own process so that the many wait loops of the tests share one copy of it.
+  event stepped;
+
+  always @(negedge clk) begin : model_cycle
+    snapshot_t s;
+    s = take_snapshot();
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
 
@@ -404,6 +419,11 @@ module obm_sched_tb;
     end else begin
       evt_if.valid = 1'b0;
     end
+    ->stepped;
+  end
+
+  task automatic step();
+    @(stepped);
   endtask
 
   task automatic run_cycles(int unsigned count);
@@ -692,6 +712,98 @@ module obm_sched_tb;
     end_test("dr7_disable_in_decision");
   endtask
 
+  // Count cycles in which a START waits in the issue stage
+  always @(posedge clk) begin
+    if (rst_n && u_dut.issue_allowed && u_dut.issue_hold) held_cycles++;
+  end
+
+  // Cycle of the first command of one kind to one array, or 0 when none was sent
+  function automatic int unsigned first_sent(obm_cmd_op_e op, int unsigned array,
+                                             output int unsigned count);
+    int unsigned at = 0;
+    count = 0;
+    foreach (sent[k]) begin
+      if (sent[k].op != op || (op != CMD_CONFIG && sent[k].array != array)) continue;
+      if (count == 0) at = sent[k].at;
+      count++;
+    end
+    return at;
+  endfunction
+
+  // An ABORT or a CONFIG that becomes ready while a START waits in the issue stage goes
+  // out first, and the START follows once, later
+  task automatic test_issue_hold();
+    int unsigned held_total[2];
+    begin_test("issue_hold");
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      held_total[kind] = 0;
+      for (int unsigned delay = 0; delay < 16; delay++) begin
+        int unsigned requested;
+        int unsigned start_at;
+        int unsigned start_count;
+        int unsigned other_at;
+        int unsigned other_count;
+        string       name = (kind == 0) ? "CONFIG" : "ABORT";
+
+        reset_all();
+        cfg_if.dom_period[0] = NEVER;
+        cfg_if.dom_enable = 8'h01;
+        cfg_if.array_en = 32'h3;
+        cfg_if.enable = 1'b1;
+        t_length[0] = 300;
+        t_length[1] = 5000;
+        run_cycles(SETTLE + 2);
+
+        // Put array 1 in flight, so that it can be aborted
+        if (kind == 1) begin
+          cfg_if.due_set = 32'h2;
+          wait_start(1, 1);
+          run_cycles(20);
+        end
+
+        // Start a decision for array 0, then raise the other command delay cycles later
+        sent.delete();
+        logging = 1'b1;
+        held_cycles = 0;
+        cfg_if.due_set = 32'h1;
+        run_cycles(delay);
+        requested = cycle;
+        if (kind == 0) cfg_if.config_send = 1'b1;
+        else cfg_if.array_en[1] = 1'b0;
+        run_cycles(100);
+        logging = 1'b0;
+        held_total[kind] += held_cycles;
+
+        // Check the order of the commands
+        start_at = first_sent(CMD_START, 0, start_count);
+        other_at = first_sent((kind == 0) ? CMD_CONFIG : CMD_ABORT, 1, other_count);
+        if (start_count != 1) fail($sformatf("%s delay %0d: %0d STARTs to array 0", name, delay,
+                                             start_count));
+        if (other_count != 1) fail($sformatf("%s delay %0d: %0d %s commands", name, delay,
+                                             other_count, name));
+        if (held_cycles != 0 && !(other_at < start_at)) begin
+          fail($sformatf("%s delay %0d: START held at cycle %0d went out before the %s at %0d",
+                         name, delay, start_at, name, other_at));
+        end
+        if (start_at > requested + 1 && start_at < other_at) begin
+          fail($sformatf("%s delay %0d: START at cycle %0d passed the %s requested at %0d", name,
+                         delay, start_at, name, requested));
+        end
+        if (delay % 4 == 3 || held_cycles != 0) begin
+          $display("  %-6s delay %2d: START at %0d, %s at %0d, held %0d cycles", name, delay,
+                   int'(start_at) - int'(requested), name, int'(other_at) - int'(requested),
+                   held_cycles);
+        end
+        cfg_if.array_en = 32'h3;
+        cfg_if.enable = 1'b0;
+        drain(20000);
+      end
+      if (held_total[kind] == 0) fail($sformatf("no START waited behind a %s",
+                                                (kind == 0) ? "CONFIG" : "ABORT"));
+    end
+    end_test("issue_hold");
+  endtask
+
   // DR-6: a bist reset with cap-many runs in flight; their RESTORING take cap slots
   task automatic test_restore_after_reset();
     int unsigned restoring     [$];
@@ -960,6 +1072,7 @@ module obm_sched_tb;
 
     test_due_rule();
     test_disable_in_decision();
+    test_issue_hold();
     test_restore_after_reset();
     test_short_period();
     test_offset();
