@@ -30,10 +30,14 @@ BUILD_OPTIONS := default \
                  -GFORCED_SLOT_EN=0 \
                  -GFAIL_LOG_EN=0
 
+SIM_VLT  := dv/common/obm_sim.vlt
 VL_FLAGS := --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
-            rtl/lint.vlt
+            rtl/lint.vlt $(SIM_VLT)
+# Compile the per-cycle code at -O1 and the run-once code (constructors, initial blocks,
+# coverage point tables) at -O0, which saves a tenth of the compile time
 VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
-            -CFLAGS -O1 -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+            -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+            -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 TESTS :=
 
@@ -69,31 +73,63 @@ elab: tools-check
 	done
 
 # Test: every testbench registered by a dv/*/test.mk fragment
-# A test that reads the whole design list also gets the bound checkers.
-# $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
-define obm_test
+# A test that reads the whole design list also gets the bound checkers. A covered build
+# (dv/coverage/coverage.mk) counts lines and cover points, and each of its runs writes
+# coverage.dat beside its log, so make coverage only merges them.
+
+# Run one test binary
+# $(1) name, $(2) binary, $(3) run arguments
+define obm_run
 TESTS += $(1)
-$(BUILD)/$(1)/V$(2): $$(shell cat $(RTL_F) $(RAM_F) 2>/dev/null) $$(wildcard dv/*/*.sv dv/*/*.f dv/*/*.svh rtl/*.sv)
+TEST_BINARY_$(1) := $(2)
+COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$(1))
+test-$(1): $(2)
 	@mkdir -p $(BUILD)/$(1)
-	@echo "build: $(1)"
-	@$(VERILATOR) $(VL_FLAGS) $(VL_BUILD) --Mdir $(BUILD)/$(1) --top-module $(2) $(3) \
-	  $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
-test-$(1): $(BUILD)/$(1)/V$(2)
+	@rm -f $(BUILD)/$(1)/coverage.dat
 	@echo "run: $(1)"
-	@$(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 $(4) 2>&1 | tee $(BUILD)/$(1)/run.log
+	@$(2) +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/$(1)/coverage.dat \
+	  $(3) 2>&1 | tee $(BUILD)/$(1)/run.log
 	@grep -q "^TEST PASSED" $(BUILD)/$(1)/run.log || { echo "FAILED: $(1)"; exit 1; }
 endef
 
--include $(sort $(wildcard dv/*/test.mk))
-include dv/coverage/coverage.mk
+# Build a test and run it once. After a build, deps.mk lists every source Verilator read.
+# $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
+define obm_test
+$(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
+$(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(COVER_FILES))
+	@mkdir -p $(BUILD)/$(1)
+	@echo "build: $(1)"
+	@$(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(if $(call obm_covered,$(1)),$(COVER_FLAGS)) \
+	  --Mdir $(BUILD)/$(1) --top-module $(2) $(3) $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) \
+	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+	@{ printf '%s:' $$@; sed -n 's/^S .* "\([^/"][^"]*\)"$$$$/ \1/p' \
+	  $(BUILD)/$(1)/V$(2)__verFiles.dat | tr -d '\n'; echo; } > $(BUILD)/$(1)/deps.mk
+-include $(BUILD)/$(1)/deps.mk
+$(call obm_run,$(1),$(BUILD)/$(1)/V$(2),$(4))
+endef
 
-test: tools-check $(addprefix test-,$(TESTS))
+include dv/coverage/coverage.mk
+-include $(sort $(wildcard dv/*/test.mk))
+
+# Coverage: merge the data files that the covered runs wrote
+.PHONY: coverage
+coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS))
+	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
+	  --cover dv/coverage/obm_cover.sv --target 90 $(COVERAGE_TESTS)
+
+# Start the longest chains of build and run first, so that make -j2 ends on short jobs
+LONG_TESTS    := sys128% sys_fair% sched top_detect sys_mission sys_progress top_mission \
+                 tile_d4096_w144 sys_%
+uniq          = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+ORDERED_TESTS := $(call uniq,$(foreach pattern,$(LONG_TESTS) %,$(filter $(pattern),$(TESTS))))
+
+test: tools-check $(addprefix test-,$(ORDERED_TESTS))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
 	@echo "all tests passed: $(TESTS)"
 
 # Formal proofs of the wrapper
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal FORMAL_BUILD=$(abspath $(BUILD))/formal
 
 # Outside CI
 model:
@@ -105,11 +141,28 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+# Mutants: one job per row of the table, each after the build of its test has filled the
+# compiler cache, then the verdict over every row. A mutant builds with the same JOBS as
+# the tests, because Verilator groups its output files by that number and any other
+# grouping misses the cache.
+MUTANT_ROWS := $(shell awk -F'\t' '/^M[0-9]/ {print $$1 ":" $$9}' dv/mutants/mutants.tsv)
+MUTANT_IDS  := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+
+# $(1) id, $(2) test
+define obm_mutant
+.PHONY: mutant-$(1)
+mutant-$(1): $$(TEST_BINARY_$(2))
+	@python3 scripts/mutants.py run --only $(1) --build $(BUILD)/mutants --jobs 1 --build-jobs $(JOBS)
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call obm_mutant,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@python3 scripts/mutants.py report --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
 
-# Continuous integration
-ci: lint test elab formal coverage mutants
+# Continuous integration, the long jobs first. Mutants wait for the build of their test and
+# coverage for the runs, so they fill the end.
+ci: test formal mutants coverage lint elab

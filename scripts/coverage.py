@@ -2,7 +2,6 @@
 # RTL coverage over the test suite
 
 import argparse
-import concurrent.futures
 import os
 import re
 import subprocess
@@ -12,7 +11,6 @@ from collections import defaultdict
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
 FIELD_RE = re.compile(r"\x01([^\x02]*)\x02([^\x01]*)")
-TEST_RULE_RE = re.compile(r"^test-([A-Za-z0-9_]+): (\S+)\s*$")
 LABEL_RE = re.compile(r"^\s*(c_\w+)\s*:\s*$")
 
 
@@ -20,112 +18,18 @@ def log(message):
     print(f"coverage: {message}", flush=True)
 
 
-def make_env():
-    # Drop the jobserver of the calling make, whose descriptors are not passed on
-    env = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        env.pop(name, None)
-    return env
-
-
-def make_vars(build, vl_flags):
-    return [f"BUILD={build}", f"VL_FLAGS={vl_flags}", "JOBS=1"]
-
-
-def test_binaries(build, vl_flags, tests):
-    # Read the rule of every test-<name> target from the make database
-    result = subprocess.run(["make", "-pq"] + make_vars(build, vl_flags),
-                            capture_output=True, text=True, env=make_env())
-    rules = {}
-    for line in result.stdout.splitlines():
-        match = TEST_RULE_RE.match(line)
-        if match:
-            rules[match.group(1)] = match.group(2)
-    return {test: rules.get(test) for test in tests}
-
-
-def flags_changed(build, vl_flags):
-    # Compare the flags and configuration files with the last build, which make cannot see
-    stamp = vl_flags
-    for word in vl_flags.split():
-        if word.endswith(".vlt"):
-            with open(word) as handle:
-                stamp += "\n" + handle.read()
-    path = os.path.join(build, "flags.txt")
-    old = open(path).read() if os.path.exists(path) else None
-    return old != stamp, stamp
-
-
-def build_all(build, vl_flags, jobs, binaries):
-    # Start the large top-level builds first to shorten the tail
-    order = sorted(binaries, key=lambda path: (not re.search(r"/(top|sys)_", path),
-                                               "/tile_" not in path, path))
-    changed, stamp = flags_changed(build, vl_flags)
-    force = ["-B"] if changed else []
-    log(f"building {len(binaries)} binaries with {jobs} jobs" +
-        (", all again for new flags" if force else ""))
-    started = time.time()
-    with open(os.path.join(build, "build.log"), "w") as build_log:
-        command = ["make", "-k", f"-j{jobs}"] + force + make_vars(build, vl_flags) + order
-        process = subprocess.Popen(command, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, text=True, env=make_env())
-        for line in process.stdout:
-            build_log.write(line)
-            if line.startswith("build: "):
-                log(line.strip())
-        process.wait()
-    with open(os.path.join(build, "flags.txt"), "w") as handle:
-        handle.write(stamp)
-    log(f"builds finished in {time.time() - started:.0f} s")
-
-
-def link_tree(root, run_dir):
-    # Give each test its own working directory, so that its coverage.dat is its own
-    os.makedirs(run_dir, exist_ok=True)
-    for entry in os.listdir(root):
-        if entry in ("build", ".git") or entry.startswith("."):
-            continue
-        link = os.path.join(run_dir, entry)
-        if not os.path.lexists(link):
-            os.symlink(os.path.join(root, entry), link)
-
-
-def run_test(root, build, vl_flags, test, binary, timeout):
-    run_dir = os.path.join(build, "run", test)
-    link_tree(root, run_dir)
-    data = os.path.join(run_dir, "coverage.dat")
-    if os.path.exists(data):
-        os.remove(data)
-    started = time.time()
-    command = ["make", "-s", "-C", run_dir, "-o", binary] + make_vars(build, vl_flags) + \
-        [f"test-{test}"]
-    with open(os.path.join(run_dir, "make.log"), "w") as run_log:
-        try:
-            rc = subprocess.run(command, stdout=run_log, stderr=subprocess.STDOUT,
-                                env=make_env(), timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
-    passed = rc == 0
-    with open(os.path.join(run_dir, "status"), "w") as status:
-        status.write(f"{rc}\n")
-    if not os.path.exists(data):
-        data = None
-    seconds = time.time() - started
-    log(f"run {test} {'passed' if passed else f'FAILED ({rc})'} in {seconds:.0f} s" +
-        ("" if data else ", no coverage data"))
-    return test, passed, rc, data, seconds
-
-
-def earlier_result(build, test):
-    # Take the result of the last run from its status file
-    run_dir = os.path.join(build, "run", test)
-    data = os.path.join(run_dir, "coverage.dat")
+def test_result(build, test):
+    # Take the data file and the verdict that the test run left in its folder
+    folder = os.path.join(build, test)
+    data = os.path.join(folder, "coverage.dat")
     try:
-        with open(os.path.join(run_dir, "status")) as status:
-            rc = status.read().strip()
+        with open(os.path.join(folder, "run.log"), errors="replace") as handle:
+            passed = any(line.startswith("TEST PASSED") for line in handle)
     except OSError:
-        rc = "not run"
-    return test, rc == "0", rc, data if os.path.exists(data) else None, 0.0
+        return test, False, "no run log", None
+    if not os.path.exists(data):
+        return test, passed, "passed" if passed else "failed", None
+    return test, passed, "passed" if passed else "failed", data
 
 
 def parse_points(path):
@@ -203,47 +107,24 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--vl-flags", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover", required=True)
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--report-only", action="store_true",
-                        help="report on the data of the last run")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
-    root = os.getcwd()
     build = os.path.abspath(args.build)
-    os.makedirs(build, exist_ok=True)
+    out = os.path.join(build, "coverage")
+    os.makedirs(out, exist_ok=True)
     failures = []
 
-    # Map tests to binaries
-    binaries = test_binaries(build, args.vl_flags, args.tests)
-    for test, binary in binaries.items():
-        if not binary or not binary.startswith(build):
-            failures.append(f"{test}: no test binary found in the make rules")
-    runnable = {t: b for t, b in binaries.items() if b and b.startswith(build)}
-
-    # Build and run
-    if args.report_only:
-        outcomes = [earlier_result(build, test) for test in runnable]
-    else:
-        build_all(build, args.vl_flags, args.jobs, set(runnable.values()))
-        longest_first = sorted(runnable,
-                               key=lambda t: (not re.search(r"fair|detect|mission|sched", t), t))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_test, root, build, args.vl_flags, test, runnable[test],
-                                   args.timeout) for test in longest_first]
-            outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
+    # Collect the data files of the test runs
     results = {}
-    for test, passed, rc, data, _ in outcomes:
+    for test, passed, state, data in (test_result(build, test) for test in args.tests):
         results[test] = (passed, data)
-        if args.report_only:
-            log(f"last run of {test} {'passed' if passed else f'FAILED ({rc})'}")
+        log(f"{test}: {state}" + ("" if data else ", no coverage data"))
         if not passed:
-            failures.append(f"{test}: test failed, see {build}/run/{test}/make.log")
+            failures.append(f"{test}: test did not pass, see {build}/{test}/run.log")
         elif not data:
             failures.append(f"{test}: wrote no coverage data")
 
@@ -254,12 +135,14 @@ def main():
         for failure in failures:
             log(f"FAIL {failure}")
         return 1
-    merged = os.path.join(build, "merged.dat")
+    started = time.time()
+    merged = os.path.join(out, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + merged_inputs, check=True)
-    subprocess.run(["verilator_coverage", "--write-info", os.path.join(build, "coverage.info"),
+    subprocess.run(["verilator_coverage", "--write-info", os.path.join(out, "coverage.info"),
                     merged], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+    log(f"merged {len(merged_inputs)} data files in {time.time() - started:.0f} s")
 
     exclusions, problems = read_exclusions(args.exclusions)
     failures.extend(problems)
@@ -313,7 +196,7 @@ def main():
         own_branch_hit = sum(1 for key, count in own_branches.items()
                              if count > 0 and key in branches)
         note = "" if passed else " (failed, not merged)"
-        log(f"alone {test:18} lines {percent(own_line_hit, len(lines)):5.1f}%"
+        log(f"alone {test:20} lines {percent(own_line_hit, len(lines)):5.1f}%"
             f" branches {percent(own_branch_hit, len(branches)):5.1f}%{note}")
 
     # Check the test plan cover points

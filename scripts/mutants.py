@@ -13,7 +13,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
-TIMEOUT = 1200
+TIMEOUT = 3600
 NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy of\n"
         "# the tree, never to the product, and must be caught by the test named in its row.\n")
 
@@ -114,8 +114,26 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, build):
-    """Apply one mutant to a copy of the tree and run its test."""
+def make_env(work):
+    # Drop the jobserver and variables of the calling make, so the copy builds alone
+    env = dict(os.environ, CCACHE_BASEDIR=work)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def run_one(row, build, build_jobs):
+    """Apply one mutant to a copy of the tree, run its test and record the outcome."""
+    record = os.path.join(build, f"{row['id']}.outcome")
+    if os.path.exists(record):
+        os.remove(record)
+    row, outcome = apply_and_test(row, build, build_jobs)
+    with open(record, "w") as handle:
+        handle.write(outcome + "\n")
+    return row, outcome
+
+
+def apply_and_test(row, build, build_jobs):
     if row["waiver"].startswith("eqy:"):
         proof = argparse.Namespace(id=row["id"], build=build)
         return row, "equivalent" if equiv(proof) == 0 else "not proved"
@@ -133,20 +151,24 @@ def run_one(row, build):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        moved = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        return row, f"line moved to {moved}" if moved else "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    env = dict(os.environ, CCACHE_BASEDIR=work)
-    command = ["make", "-s", "BUILD=build", "JOBS=2", f"test-{row['test']}"]
+    command = ["make", "-s", "BUILD=build", f"JOBS={build_jobs}", f"test-{row['test']}"]
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True, env=make_env(work),
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True, env=env,
-                                timeout=TIMEOUT, start_new_session=True)
-    except subprocess.TimeoutExpired as expired:
+        stdout, stderr = process.communicate(timeout=TIMEOUT)
+        result = argparse.Namespace(stdout=stdout, stderr=stderr, returncode=process.returncode)
+    except subprocess.TimeoutExpired:
         # A wall-clock time-out is never a kill. One before the test started is no build.
-        subprocess.run(["pkill", "-f", work], check=False)
-        partial = expired.stdout or b""
+        os.killpg(process.pid, 9)
+        partial, _ = process.communicate()
+        partial = partial or b""
         if isinstance(partial, bytes):
             partial = partial.decode(errors="replace")
         return row, "timed out" if "run: " in partial else "no build"
@@ -167,22 +189,45 @@ def run(args):
         return 1 if not args.allow_empty else 0
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    os.makedirs(args.build, exist_ok=True)
-    outcomes = []
+        if not rows:
+            print(f"mutants: no row {' '.join(args.only)} in the table")
+            return 1
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_one(r, os.path.abspath(args.build)), rows):
+        for row, outcome in pool.map(lambda r: run_one(r, build, args.build_jobs), rows):
             print(f"mutant {row['id']} {row['file']}:{row['line']} {row['operator']} "
                   f"test {row['test']}: {outcome}", flush=True)
-            outcomes.append((row, outcome))
+    return 0 if args.only else report(args)
+
+
+def report(args):
+    """Judge the recorded outcomes of every row of the table."""
+    rows = read_table()
+    outcomes = []
+    for row in rows:
+        path = os.path.join(os.path.abspath(args.build), f"{row['id']}.outcome")
+        try:
+            with open(path) as handle:
+                outcome = handle.read().strip()
+        except OSError:
+            outcome = "not run"
+        outcomes.append((row, outcome))
     killed = [row for row, outcome in outcomes if outcome == "killed"]
     proved = [row for row, outcome in outcomes if outcome == "equivalent"]
     waived = [row for row, outcome in outcomes
               if outcome == "survived" and row["waiver"] and not row["waiver"].startswith("eqy:")]
-    failed = [row for row in rows if row not in killed + proved + waived]
+    failed = [(row, outcome) for row, outcome in outcomes
+              if row not in killed + proved + waived]
     print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
           f"{len(failed)} survived, not built or not proved, of {len(outcomes)}")
-    for row in failed:
-        print(f"mutants: {row['id']} not caught")
+    for row in waived:
+        print(f"mutants: {row['id']} waived: {row['waiver']}")
+    for row, outcome in failed:
+        print(f"mutants: {row['id']} not caught ({outcome})")
+    if not rows:
+        print("mutants: table is empty")
+        return 1
     if len(waived) > 2:
         print("mutants: more than two waivers")
         return 1
@@ -213,6 +258,36 @@ def equiv(args):
     return result.returncode
 
 
+def renumber(args):
+    """Follow rows whose line moved since the last commit, by the same occurrence of its text."""
+    rows = read_table()
+    problems = 0
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            now = [text.strip() for text in handle]
+        index = int(row["line"]) - 1
+        if index < len(now) and now[index] == row["old"]:
+            continue
+        committed = subprocess.run(["git", "show", f"HEAD:{row['file']}"], cwd=ROOT,
+                                   capture_output=True, text=True).stdout.splitlines()
+        before = [number for number, text in enumerate(committed, 1)
+                  if text.strip() == row["old"]]
+        after = [number for number, text in enumerate(now, 1) if text == row["old"]]
+        if not after:
+            print(f"renumber {row['id']}: line gone from {row['file']}, the row leaves the table")
+            problems += 1
+        elif int(row["line"]) in before and len(before) == len(after):
+            moved = after[before.index(int(row["line"]))]
+            print(f"renumber {row['id']}: {row['file']} line {row['line']} moved to {moved}")
+            row["line"] = str(moved)
+        else:
+            print(f"renumber {row['id']}: {row['file']} line {row['line']} is ambiguous, "
+                  f"text now at {after}")
+            problems += 1
+    write_table(rows)
+    return 1 if problems else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -226,7 +301,11 @@ def main():
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--build-jobs", type=int, default=2)
     run_parser.add_argument("--allow-empty", action="store_true")
+    sub.add_parser("renumber")
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("--build", default="build/mutants")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("id")
     equiv_parser.add_argument("--build", default="build/mutants")
@@ -236,6 +315,10 @@ def main():
         return 0
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "report":
+        return report(args)
+    if args.command == "renumber":
+        return renumber(args)
     return run(args)
 
 

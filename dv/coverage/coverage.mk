@@ -1,18 +1,16 @@
 # Coverage of the RTL over the tests that build it
 
-COVERAGE_BUILD := build/coverage
+# Every build of these tests counts lines and the test plan's cover points. Tests that
+# build no RTL are left out, and so are the 128-array system builds and the fairness
+# build, because the counters make their long runs two to three times slower and they
+# reach nothing that the other builds miss.
 COVERAGE_PATTERNS := wrapper tile_% signature net_% sched regs% sys_% top_%
+COVERAGE_EXCLUDE  := sys_header top_model sys_fair_%
+COVER_FILES       := dv/coverage/obm_cover.vlt dv/coverage/obm_cover.sv
+COVER_FLAGS       := --coverage-line --coverage-user $(COVER_FILES)
 
-# Leave out tests that build no RTL, and the fairness runs and larger tree sizes, which
-# reach no line, branch or cover point that the other tests miss but take half the time
-COVERAGE_SKIP := sys_header top_model sys_fair_% net_n1 net_n16 net_n128 net_n5_r2
+obm_covered = $(filter-out $(COVERAGE_EXCLUDE),$(filter $(COVERAGE_PATTERNS),$(1)))
 
-COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(filter $(COVERAGE_PATTERNS),$(TESTS)))
-COVERAGE_VL_FLAGS = $(VL_FLAGS) --coverage-line --coverage-user dv/coverage/obm_cover.vlt \
-                    dv/coverage/obm_cover.sv
-
-.PHONY: coverage
-coverage: tools-check
-	@python3 scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(JOBS) \
-	  --vl-flags "$(COVERAGE_VL_FLAGS)" --exclusions dv/coverage/exclusions.txt \
-	  --cover dv/coverage/obm_cover.sv --target 90 $(COVERAGE_TESTS)
+# Filled by the test macros: covered binaries, and every run of one
+COVERED_BINARIES :=
+COVERAGE_TESTS   :=

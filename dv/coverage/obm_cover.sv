@@ -112,7 +112,8 @@ module obm_march_seq_cover (
     input logic       abort_cancels_start,
     input logic       mission_reset_in_run,
     input logic       mission_reset_in_restore,
-    input logic       stalled
+    input logic       stalled,
+    input logic       scan1_read
 );
 
   c_abort_m1_scan1 :
@@ -166,6 +167,9 @@ module obm_march_seq_cover (
   c_run_stalled :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stalled && !m_rst);
 
+  c_scan1_read_offered :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scan1_read);
+
 endmodule
 
 // An abort counts in the element of the operation on offer, which the tag names
@@ -192,7 +196,9 @@ bind obm_march_seq obm_march_seq_cover u_march_seq_cover (
     .abort_cancels_start     (map.reorg && leaf.abort && start_wait_q),
     .mission_reset_in_run    ((state_q == ST_RUN) && map.m_rst),
     .mission_reset_in_restore(map.reorg && map.m_rst),
-    .stalled                 ((state_q == ST_RUN) && stall_now)
+    .stalled                 ((state_q == ST_RUN) && stall_now),
+    .scan1_read              ((state_q == ST_RUN) && cur_op_q.valid && cur_op_q.tag.compress &&
+                              (cur_op_q.tag.sig == SIG_S2))
 );
 
 module obm_sched_select_cover #(
@@ -295,16 +301,40 @@ bind obm_results obm_results_cover u_results_cover (
     .count_clear_inc(evt_in_range && |(res.count_clear[evt_domain] & count_inc))
 );
 
-module obm_apb_regs_cover (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic access,
-    input logic write,
-    input logic privileged,
-    input logic aligned,
-    input logic page_valid,
-    input logic mapped
+module obm_apb_regs_cover #(
+    parameter int unsigned ND       = 8,
+    parameter int unsigned DOMAIN_W = 3
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   access,
+    input logic                   write,
+    input logic                   privileged,
+    input logic                   aligned,
+    input logic                   page_valid,
+    input logic                   mapped,
+    input logic                   cap_write,
+    input logic                   weight_write,
+    input logic [            4:0] field,
+    input logic [   DOMAIN_W-1:0] domain,
+    input logic [            4:0] cap,
+    input logic [ND-1:0][    4:0] weights
 );
+
+  logic                cap_zero_q;
+  logic                cap_high_q;
+  logic                weight_zero_q;
+  logic                weight_high_q;
+  logic [DOMAIN_W-1:0] domain_q;
+
+  // Remember a CAP or WEIGHT write of 0 or above 16 until its result is stored
+  always_ff @(posedge clk_i) begin
+    cap_zero_q    <= cap_write && (field == '0);
+    cap_high_q    <= cap_write && (field > 5'd16);
+    weight_zero_q <= weight_write && (field == '0);
+    weight_high_q <= weight_write && (field > 5'd16);
+    domain_q      <= domain;
+  end
 
   c_pslverr_unaligned :
   cover property (@(posedge clk_i) disable iff (!rst_ni) access && !aligned);
@@ -318,15 +348,38 @@ module obm_apb_regs_cover (
   c_pslverr_unprivileged_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) access && mapped && write && !privileged);
 
+  c_cap_zero_stored_as_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cap_zero_q && (cap == 5'd1));
+
+  c_cap_above_16_stored_as_16 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cap_high_q && (cap == 5'd16));
+
+  c_weight_zero_stored_as_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  weight_zero_q && (weights[domain_q] == 5'd1));
+
+  c_weight_above_16_stored_as_16 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  weight_high_q && (weights[domain_q] == 5'd16));
+
 endmodule
 
-bind obm_apb_regs obm_apb_regs_cover u_apb_regs_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .access    (access_go),
-    .write     (pwrite_i),
-    .privileged(pprot_i[0]),
-    .aligned   (aligned),
-    .page_valid(global_page || domain_page),
-    .mapped    (mapped)
+bind obm_apb_regs obm_apb_regs_cover #(
+    .ND      (ND),
+    .DOMAIN_W($bits(domain))
+) u_apb_regs_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .access      (access_go),
+    .write       (pwrite_i),
+    .privileged  (pprot_i[0]),
+    .aligned     (aligned),
+    .page_valid  (global_page || domain_page),
+    .mapped      (mapped),
+    .cap_write   (global_sel_ctrl && pstrb_i[1]),
+    .weight_write(domain_write && (domain_offset == REG_DCTRL[4:2]) && pstrb_i[1]),
+    .field       (pwdata_i[12:8]),
+    .domain      (domain),
+    .cap         (cap_q),
+    .weights     (dom_weight_q)
 );
