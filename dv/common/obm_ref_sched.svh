@@ -11,6 +11,25 @@
     return extended ? 22 * depth : 18 * depth;
   endfunction
 
+  // Map state a given number of cycles into a run without mission traffic: 0 clean, 1 dirty,
+  // 2 too close to a step boundary to tell. The map is dirty from the start of M1 scan2 to the
+  // end of M2 scan2 and from the start of M4 scan2 to the end of M5 scan2.
+  function automatic int unsigned run_map_state(int unsigned depth, bit extended,
+                                                longint signed offset, int unsigned margin);
+    longint signed scan2 = extended ? 4 * depth : 3 * depth;
+    longint signed edges[4];
+    edges[0] = depth;
+    edges[1] = 2 * depth + 2 * scan2;
+    edges[2] = 4 * depth + 2 * scan2;
+    edges[3] = 5 * depth + 4 * scan2;
+    foreach (edges[i]) if (offset > edges[i] - margin && offset < edges[i] + margin) return 2;
+    if (offset < edges[0]) return 0;
+    if (offset < edges[1]) return 1;
+    if (offset < edges[2]) return 0;
+    if (offset < edges[3]) return 1;
+    return 0;
+  endfunction
+
   // Event-level model of the run scheduler
   class obm_sched_model;
     int unsigned num_arrays;
@@ -18,6 +37,7 @@
     int unsigned domain[$];
     int unsigned weight[REF_NUM_DOMAINS];
     bit domain_enable[REF_NUM_DOMAINS];
+    bit extended[REF_NUM_DOMAINS];
     bit array_enable[$];
     int unsigned cap;
     int unsigned age_limit;
@@ -34,10 +54,14 @@
     bit in_flight[$];
     longint unsigned end_time[$];
     bit was_active[REF_NUM_DOMAINS];
+    int unsigned candidates[REF_NUM_DOMAINS];
+    int unsigned flight[REF_NUM_DOMAINS];
 
     // Results
     longint unsigned busy_cycles[REF_NUM_DOMAINS];
+    longint unsigned starts[REF_NUM_DOMAINS];
     longint unsigned runs[REF_NUM_DOMAINS];
+    int unsigned open_at_end[REF_NUM_DOMAINS];
     int unsigned max_in_flight;
 
     function new(int unsigned num_arrays, ref_table_t depth_table, ref_table_t domain_table);
@@ -53,6 +77,7 @@
       for (int d = 0; d < REF_NUM_DOMAINS; d++) begin
         weight[d] = 1;
         domain_enable[d] = 1'b0;
+        extended[d] = 1'b0;
       end
       cap = 4;
       age_limit = 255;
@@ -60,21 +85,25 @@
       overhead_cycles = 8;
     endfunction
 
+    // START down and terminal event up the tree, two cycles per level and two more
+    function automatic void set_levels(int unsigned levels);
+      overhead_cycles = 2 + 2 * levels;
+    endfunction
+
     function automatic longint unsigned stride(int unsigned domain_index);
       return longint'(REF_STRIDE_BASE / weight[domain_index]);
     endfunction
 
+    function automatic bit candidate(int unsigned k);
+      return array_enable[k] && due[k] && !in_flight[k];
+    endfunction
+
     function automatic bit eligible(int unsigned d);
-      if (!domain_enable[d]) return 1'b0;
-      for (int unsigned k = 0; k < num_arrays; k++)
-      if (domain[k] == d && array_enable[k] && due[k] && !in_flight[k]) return 1'b1;
-      return 1'b0;
+      return domain_enable[d] && candidates[d] != 0;
     endfunction
 
     function automatic int unsigned domain_in_flight(int unsigned d);
-      int unsigned count = 0;
-      for (int unsigned k = 0; k < num_arrays; k++) if (domain[k] == d && in_flight[k]) count++;
-      return count;
+      return flight[d];
     endfunction
 
     // Pick a domain by lowest pass with round-robin ties, aging first
@@ -96,7 +125,7 @@
     function automatic int pick_array(int unsigned d);
       for (int unsigned step = 1; step <= num_arrays; step++) begin
         int unsigned k = (array_pointer[d] + step) % num_arrays;
-        if (domain[k] == d && array_enable[k] && due[k] && !in_flight[k]) return k;
+        if (domain[k] == d && candidate(k)) return k;
       end
       return -1;
     endfunction
@@ -104,7 +133,7 @@
     // Raise the pass of a domain that becomes active after idling
     function automatic void update_activity();
       for (int d = 0; d < REF_NUM_DOMAINS; d++) begin
-        bit active = eligible(d) || domain_in_flight(d) != 0;
+        bit active = eligible(d) || flight[d] != 0;
         if (active && !was_active[d]) begin
           longint unsigned lowest = '1;
           for (int other = 0; other < REF_NUM_DOMAINS; other++) begin
@@ -124,18 +153,22 @@
       int unsigned count = 0;
       foreach (busy_cycles[d]) begin
         busy_cycles[d] = 0;
+        starts[d] = 0;
         runs[d] = 0;
         pass_value[d] = 0;
         charge[d] = 0;
         passed_over[d] = 0;
-        array_pointer[d] = num_arrays - 1;
+        array_pointer[d] = 0;
         was_active[d] = 1'b0;
+        candidates[d] = 0;
+        flight[d] = 0;
       end
       domain_pointer = 0;
       max_in_flight  = 0;
       for (int unsigned k = 0; k < num_arrays; k++) begin
         due[k] = array_enable[k] && domain_enable[domain[k]];
         in_flight[k] = 1'b0;
+        if (candidate(k)) candidates[domain[k]]++;
       end
       update_activity();
 
@@ -150,8 +183,10 @@
             in_flight[k] = 1'b0;
             charge[domain[k]] -= stride(domain[k]);
             count--;
+            flight[domain[k]]--;
             runs[domain[k]]++;
             due[k] = array_enable[k] && domain_enable[domain[k]];
+            if (candidate(k)) candidates[domain[k]]++;
           end
         end
         update_activity();
@@ -168,13 +203,16 @@
             passed_over[chosen] = 0;
             domain_pointer = (chosen + 1) % REF_NUM_DOMAINS;
             array_pointer[chosen] = k;
+            candidates[chosen]--;
             in_flight[k] = 1'b1;
-            due[k] = 1'b0;
-            end_time[k] = now + run_cycles(depth[k], 1'b0) + overhead_cycles;
+            end_time[k] = now + run_cycles(depth[k], extended[chosen]) + overhead_cycles;
             charge[chosen] += stride(chosen);
             count++;
+            flight[chosen]++;
+            starts[chosen]++;
             if (count > max_in_flight) max_in_flight = count;
             next_decision = now + decision_cycles;
+            // PERIOD 0 sets the due bit again while the run is in flight
             due[k] = 1'b1;
           end
         end
@@ -188,10 +226,11 @@
         step_cycles = next - now;
         for (int d = 0; d < REF_NUM_DOMAINS; d++) begin
           pass_value[d] += charge[d] * step_cycles;
-          busy_cycles[d] += longint'(domain_in_flight(d)) * step_cycles;
+          busy_cycles[d] += longint'(flight[d]) * step_cycles;
         end
         now = next;
       end
+      foreach (open_at_end[d]) open_at_end[d] = flight[d];
     endfunction
 
     function automatic real share(int unsigned d);

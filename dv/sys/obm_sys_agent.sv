@@ -5,10 +5,10 @@ module obm_sys_agent
   import obm_sys_pkg::*;
 #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned INDEX = 0
+    parameter int unsigned WIDTH = 8
 ) (
     input  logic                                 clk,
+    input  int unsigned                          index,
     input  logic                                 mission_rst_n,
     input  obm_sys_traffic_t                     traffic,
     input  logic                                 stats_clear,
@@ -73,7 +73,7 @@ module obm_sys_agent
 
   function automatic void error(string text);
     errors++;
-    if (errors <= 10) $display("[%0t] agent %0d ERROR: %s", $time, INDEX, text);
+    if (errors <= 10) $display("[%0t] agent %0d ERROR: %s", $time, index, text);
   endfunction
 
   function automatic void clear_stats();

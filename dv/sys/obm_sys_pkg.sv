@@ -36,6 +36,9 @@ package obm_sys_pkg;
   localparam int unsigned BUILD_MAIN = 0;
   localparam int unsigned BUILD_PROGRESS = 1;
   localparam int unsigned BUILD_SMALL = 2;
+  localparam int unsigned BUILD_FULL = 3;
+  localparam int unsigned BUILD_FULL_R2 = 4;
+  localparam int unsigned BUILD_FULL_R8 = 5;
 
   localparam int unsigned MAIN_ARRAYS = 18;
 
@@ -43,8 +46,46 @@ package obm_sys_pkg;
     case (build)
       BUILD_PROGRESS: return 1;
       BUILD_SMALL: return 3;
+      BUILD_FULL, BUILD_FULL_R2, BUILD_FULL_R8: return FULL_ARRAYS;
       default: return MAIN_ARRAYS;
     endcase
+  endfunction
+
+  function automatic int unsigned build_radix(int unsigned build);
+    case (build)
+      BUILD_FULL_R2: return 2;
+      BUILD_FULL_R8: return 8;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic bit build_is_full(int unsigned build);
+    return build inside {BUILD_FULL, BUILD_FULL_R2, BUILD_FULL_R8};
+  endfunction
+
+  // Full build: 128 arrays on eight shapes, domains of 40, 1, 24, 16, 20, 12, 8 and 7
+  // arrays spread across the tree
+  localparam int unsigned FULL_ARRAYS = 128;
+  localparam int unsigned FULL_SHAPES = 8;
+  localparam int unsigned FULL_SHAPE_DEPTH[FULL_SHAPES] = '{64, 100, 128, 200, 256, 96, 160, 80};
+  localparam int unsigned FULL_SHAPE_WIDTH[FULL_SHAPES] = '{8, 13, 16, 32, 8, 144, 72, 9};
+  localparam int unsigned FULL_DOMAIN_SIZE[8] = '{40, 1, 24, 16, 20, 12, 8, 7};
+
+  // Weights of the full-build fairness tests
+  localparam int unsigned FULL_WEIGHT[8] = '{8, 1, 7, 5, 6, 4, 3, 2};
+
+  function automatic obm_table_t full_domain_table();
+    obm_table_t  by_rank = '{default: 0};
+    obm_table_t  table_out = '{default: 0};
+    int unsigned rank = 0;
+    for (int unsigned d = 0; d < 8; d++) begin
+      for (int unsigned n = 0; n < FULL_DOMAIN_SIZE[d]; n++) begin
+        by_rank[rank] = d;
+        rank++;
+      end
+    end
+    for (int unsigned k = 0; k < FULL_ARRAYS; k++) table_out[k] = by_rank[(k*37)%FULL_ARRAYS];
+    return table_out;
   endfunction
 
   // Main build: two arrays per domain, four in domain 7, domain 0 on the longest arrays
@@ -118,6 +159,8 @@ package obm_sys_pkg;
         table_out[1] = 100;
         table_out[2] = 128;
       end
+      BUILD_FULL, BUILD_FULL_R2, BUILD_FULL_R8:
+      for (int k = 0; k < FULL_ARRAYS; k++) table_out[k] = FULL_SHAPE_DEPTH[k%FULL_SHAPES];
       default: for (int k = 0; k < MAIN_ARRAYS; k++) table_out[k] = MAIN_DEPTH[k];
     endcase
     return table_out;
@@ -132,6 +175,8 @@ package obm_sys_pkg;
         table_out[1] = 16;
         table_out[2] = 144;
       end
+      BUILD_FULL, BUILD_FULL_R2, BUILD_FULL_R8:
+      for (int k = 0; k < FULL_ARRAYS; k++) table_out[k] = FULL_SHAPE_WIDTH[k%FULL_SHAPES];
       default: for (int k = 0; k < MAIN_ARRAYS; k++) table_out[k] = MAIN_WIDTH[k];
     endcase
     return table_out;
@@ -146,6 +191,7 @@ package obm_sys_pkg;
         table_out[1] = 1;
         table_out[2] = 7;
       end
+      BUILD_FULL, BUILD_FULL_R2, BUILD_FULL_R8: table_out = full_domain_table();
       default: for (int k = 0; k < MAIN_ARRAYS; k++) table_out[k] = MAIN_DOMAIN[k];
     endcase
     return table_out;

@@ -669,3 +669,258 @@ task automatic test_collide();
   quiesce();
   obm_tb_pkg::rams[k].clear_faults();
 endtask
+
+// Full build, seen from the root monitor
+
+// Write one bit per array to the four words of ARRAY_EN or ARRAY_DUE
+task automatic write_array_bits(logic [11:0] base, bit bits[NUM_ARRAYS]);
+  logic [31:0] words[4] = '{default: '0};
+  foreach (bits[k]) if (bits[k]) words[k/32][k%32] = 1'b1;
+  for (int j = 0; j < (NUM_ARRAYS + 31) / 32; j++) wr(greg(base + 12'(4 * j)), words[j]);
+endtask
+
+// Stop testing and wait for every terminal event
+task automatic full_drain(int unsigned limit = 40_000);
+  longint unsigned start = cycle;
+  logic [31:0] status;
+  wr(greg(REG_CTRL), ctrl_value(0, root_cap));
+  while (root_in_flight_count != 0 && cycle - start < limit) cycles(16);
+  if (root_in_flight_count != 0)
+    fail($sformatf(
+         "%0d arrays still in flight %0d cycles after the disable", root_in_flight_count, limit));
+  rd(greg(REG_STATUS), status);
+  if (status[7:0] != 0) fail($sformatf("STATUS.IN_FLIGHT %0d after the drain", status[7:0]));
+endtask
+
+// Domain counters against the terminal events seen at the root
+task automatic full_check_counters();
+  logic [31:0] runs;
+  logic [31:0] aborts;
+  logic [31:0] fails;
+  longint unsigned starts = 0;
+  longint unsigned restores = 0;
+  longint unsigned terminals = 0;
+  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
+    starts += root_starts[k];
+    restores += root_restoring[k];
+    terminals += root_terminals[k];
+  end
+  $display("root: %0d STARTs, %0d RESTORINGs, %0d terminal events, %0d accepted back to back",
+           starts, restores, terminals, root_back_to_back);
+  if (starts + restores != terminals)
+    fail($sformatf(
+         "%0d terminal events for %0d STARTs and %0d RESTORINGs", terminals, starts, restores));
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    rd(dreg(d, REG_RUN_COUNT), runs);
+    rd(dreg(d, REG_ABORT_COUNT), aborts);
+    rd(dreg(d, REG_FAIL_COUNT), fails);
+    $display(
+        "domain %0d: RUN_COUNT %0d ABORT_COUNT %0d FAIL_COUNT %0d, root DONE %0d ABORTED %0d PARKED %0d failing %0d",
+        d, runs, aborts, fails, root_done[d], root_aborted[d], root_parked[d], root_failed[d]);
+    if (runs != root_done[d] || aborts != root_aborted[d] + root_parked[d] || fails != root_failed[d])
+      fail($sformatf(
+           "domain %0d counters %0d %0d %0d, root DONE %0d ABORTED %0d PARKED %0d failing %0d",
+           d,
+           runs,
+           aborts,
+           fails,
+           root_done[d],
+           root_aborted[d],
+           root_parked[d],
+           root_failed[d]
+           ));
+  end
+endtask
+
+// Saturated demand on every array, shares against the weights and the scheduler model
+task automatic full_saturated(int unsigned cap, longint unsigned window, real model_tolerance,
+                              string name);
+  obm_tb_pkg::obm_sched_model model = new(NUM_ARRAYS, DEPTH, DOMAIN);
+  longint unsigned busy[OBM_NUM_DOMAINS];
+  longint unsigned total_busy = 0;
+  longint unsigned done_total = 0;
+  longint unsigned model_runs = 0;
+  int unsigned weight_sum = 0;
+
+  // Predict
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    model.weight[d] = FULL_WEIGHT[d];
+    model.domain_enable[d] = 1'b1;
+    weight_sum += FULL_WEIGHT[d];
+  end
+  model.cap = cap;
+  model.set_levels(ROOT_LEVELS);
+  model.run_saturated(window);
+  foreach (model.runs[d]) model_runs += model.runs[d];
+  $display("[%0t] %s: model predicts %0d runs in %0d cycles at cap %0d, at most %0d in flight",
+           $time, name, model_runs, window, cap, model.max_in_flight);
+
+  // Run
+  start_clean();
+  wait_settled();
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    wr(dreg(d, REG_PERIOD), 32'h0);
+    wr(dreg(d, REG_DCTRL), dctrl_value(1, 0, FULL_WEIGHT[d], 8));
+  end
+  root_cap = cap;
+  root_clear();
+  wr(greg(REG_CTRL), ctrl_value(1, cap));
+  for (int step = 0; step < 10; step++) begin
+    cycles(window / 10);
+    $display("[%0t] %s at cycle %0d of %0d, %0d in flight, at most %0d", $time, name,
+             (step + 1) * (window / 10), window, root_in_flight_count, root_max_in_flight);
+  end
+  root_domain_busy(busy);
+  foreach (busy[d]) begin
+    total_busy += busy[d];
+    done_total += root_done[d];
+  end
+
+  // Compare
+  $display("in-flight cycles over all arrays %0d of %0d slot cycles at cap %0d", total_busy,
+           cap * window, cap);
+  figure($sformatf("%s_max_in_flight", name), $sformatf("%0d", root_max_in_flight), $sformatf(
+         "%0d", cap), root_max_in_flight == cap);
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    real target = 100.0 * real'(FULL_WEIGHT[d]) / real'(weight_sum);
+    real measured = total_busy == 0 ? 0.0 : 100.0 * real'(busy[d]) / real'(total_busy);
+    real diff = measured - target;
+    real off_model = measured - model.share(d);
+    $display(
+        "domain %0d, %2d arrays, weight %0d: in-flight share %6.2f%%, model %6.2f%%, %0d runs, model %0d",
+        d, FULL_DOMAIN_SIZE[d], FULL_WEIGHT[d], measured, model.share(d), root_done[d],
+        model.runs[d]);
+    figure($sformatf("%s_share_d%0d", name, d), $sformatf("%.2f", measured), $sformatf(
+           "%.2f+-5", target), diff <= 5.0 && diff >= -5.0);
+    if (off_model > model_tolerance || off_model < -model_tolerance)
+      fail($sformatf("domain %0d share %.2f%%, model %.2f%%", d, measured, model.share(d)));
+  end
+  $display("%0d runs completed in the window, model %0d", done_total, model_runs);
+  if (done_total * 100 < model_runs * 97 || done_total * 100 > model_runs * 103)
+    fail($sformatf("%0d runs in the window, model %0d", done_total, model_runs));
+  full_drain();
+  full_check_counters();
+endtask
+
+// The one-array domain holds at most one slot, so at cap 16 its share can never pass 6.25%
+// and it takes weight 1 (2.78%, 0.44 slots). The others take weights 8 down to 2 in the order
+// of their size, so every domain has more than twice as many arrays as its weight asks for
+// slots at cap 16 and every target can be reached.
+task automatic test_full_fairness(int unsigned cap);
+  longint unsigned window = cap == 1 ? 300_000 : 2_000_000;
+  void'($value$plusargs("window=%d", window));
+  full_saturated(cap, window, cap == 1 ? 3.0 : 2.0, $sformatf("fair_cap%0d", cap));
+endtask
+
+// Bist reset with 16 runs of the 256-word arrays dirty at cap 16
+task automatic full_restore();
+  bit long_arrays[NUM_ARRAYS];
+  int unsigned long_count = 0;
+  longint unsigned last_start = 0;
+  longint unsigned start;
+  int unsigned restores = 0;
+  int unsigned ended;
+
+  $display("[%0t] bist reset with 16 dirty maps at cap 16, settle window %0d cycles", $time,
+           SETTLE_CYCLES);
+  foreach (long_arrays[k]) begin
+    long_arrays[k] = DEPTH[k] == 256;
+    if (long_arrays[k]) long_count++;
+  end
+  if (long_count != 16) begin
+    fail($sformatf("%0d arrays of 256 words, the test needs 16", long_count));
+    return;
+  end
+
+  // Start the 16 runs
+  start_clean();
+  wait_settled();
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    wr(dreg(d, REG_PERIOD), 32'hFFFF_FFFF);
+    wr(dreg(d, REG_DCTRL), dctrl_value(1, 0, FULL_WEIGHT[d], 8));
+  end
+  root_cap = 16;
+  root_clear();
+  write_array_bits(REG_ARRAY_DUE, long_arrays);
+  wr(greg(REG_CTRL), ctrl_value(1, 16));
+  start = cycle;
+  while (root_in_flight_count < 16 && cycle - start < 5000) cycles(1);
+  foreach (long_arrays[k]) begin
+    if (long_arrays[k] && !root_in_flight[k]) fail($sformatf("array %0d did not start", k));
+    if (!long_arrays[k] && root_starts[k] != 0) fail($sformatf("array %0d started", k));
+    if (root_since[k] > last_start) last_start = root_since[k];
+  end
+
+  // Reset 700 cycles after the last START, in M1 scan2 of every run
+  while (cycle < last_start + 700) cycles(1);
+  foreach (long_arrays[k]) begin
+    int unsigned state;
+    if (!long_arrays[k]) continue;
+    state = obm_tb_pkg::run_map_state(DEPTH[k], 1'b0, longint'(cycle - root_since[k]), 32);
+    if (state != 1)
+      fail($sformatf(
+           "array %0d, %0d cycles into its run, has no dirty map by the model",
+           k,
+           cycle - root_since[k]
+           ));
+  end
+  $display("[%0t] bist reset %0d cycles after the last START", $time, cycle - last_start);
+  @(negedge clk);
+  bist_rst_n = 1'b0;
+  cycles(4);
+  root_clear();
+  bist_rst_n = 1'b1;
+
+  // Place demand on every array inside the settle window
+  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
+    wr(dreg(d, REG_PERIOD), 32'h0);
+    wr(dreg(d, REG_DCTRL), dctrl_value(1, 0, FULL_WEIGHT[d], 8));
+  end
+  wr(greg(REG_CTRL), ctrl_value(1, 16));
+  $display("[%0t] demand on every array, %0d in flight at the root", $time, root_in_flight_count);
+
+  // Wait for the restores, which keep their slots until they end
+  start = cycle;
+  do begin
+    cycles(8);
+    ended = 0;
+    foreach (long_arrays[k]) if (root_restore_evt[k].kind != EVT_RESTORING) ended++;
+  end while (ended < 16 && cycle - start < 20_000);
+  cycles(10_000);
+  foreach (root_restoring[k]) restores += root_restoring[k];
+  $display(
+      "[%0t] %0d RESTORINGs, %0d restores ended, first START %0d cycles after release, at most %0d in flight",
+      $time, restores, ended, root_first_start, root_max_in_flight);
+  if (restores != 16) fail($sformatf("%0d RESTORING events, 16 expected", restores));
+  foreach (long_arrays[k]) begin
+    obm_evt_t evt = root_restore_evt[k];
+    if (long_arrays[k] && root_restoring[k] != 1)
+      fail($sformatf("array %0d sent %0d RESTORINGs", k, root_restoring[k]));
+    if (!long_arrays[k] && root_restoring[k] != 0)
+      fail($sformatf("array %0d with a clean map sent RESTORING", k));
+    if (long_arrays[k] && (evt.kind != EVT_ABORTED || evt.cause != CAUSE_BIST_RESET))
+      fail($sformatf("restore of array %0d ended with %s cause %0d", k, evt.kind.name(), evt.cause
+           ));
+  end
+  if (root_max_in_flight > 16)
+    fail($sformatf("%0d arrays in flight after release at cap 16", root_max_in_flight));
+  if (root_first_start < longint'(SETTLE_CYCLES))
+    fail($sformatf("first START %0d cycles after release", root_first_start));
+  full_drain();
+  full_check_counters();
+endtask
+
+task automatic test_full_restore();
+  if (!build_is_full(BUILD)) fail("the restore test needs a full build");
+  else full_restore();
+endtask
+
+// Other radices: a short saturated run, then 16 RESTORINGs meeting in the tree
+task automatic test_full_radix();
+  longint unsigned window = 100_000;
+  void'($value$plusargs("window=%d", window));
+  $display("radix %0d, %0d tree levels", RADIX, ROOT_LEVELS);
+  full_saturated(16, window, 3.0, $sformatf("radix%0d_cap16", RADIX));
+  if (!build_is_full(BUILD)) fail("the restore case needs a full build");
+  else full_restore();
+endtask

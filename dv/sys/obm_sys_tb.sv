@@ -16,7 +16,7 @@ module obm_sys_tb
   localparam obm_table_t DEPTH = build_depth(BUILD);
   localparam obm_table_t WIDTH = build_width(BUILD);
   localparam obm_table_t DOMAIN = build_domain(BUILD);
-  localparam int unsigned RADIX = 4;
+  localparam int unsigned RADIX = build_radix(BUILD);
   localparam int unsigned FAIL_LOG_DEPTH = 16;
   localparam int unsigned MAX_W = obm_max_width(WIDTH, NUM_ARRAYS);
   localparam int unsigned HALF_PERIOD = 5;
@@ -99,10 +99,10 @@ module obm_sys_tb
 
     obm_sys_agent #(
         .DEPTH(DEPTH[k]),
-        .WIDTH(WIDTH[k]),
-        .INDEX(k)
+        .WIDTH(WIDTH[k])
     ) u_agent (
         .clk           (clk),
+        .index         (k),
         .mission_rst_n (mission_rst_n[k]),
         .traffic       (traffic[k]),
         .stats_clear   (stats_clear),
@@ -294,9 +294,11 @@ module obm_sys_tb
     wait (!monitor_running);
   endtask
 
+  `include "obm_sys_root.svh"
   `include "obm_sys_regs.svh"
   `include "obm_sys_sched.svh"
   `include "obm_sys_traffic.svh"
+  `include "obm_sys_big.svh"
 
   // Cycle watchdog
   longint unsigned watchdog_limit;
@@ -338,7 +340,16 @@ module obm_sys_tb
       "fair_w8": test_fairness(0);
       "fair_mix1": test_fairness(1);
       "fair_mix2": test_fairness(2);
-      default: fail($sformatf("unknown test %s", test_name));
+      "fair_cap1": test_full_fairness(1);
+      "fair_cap4": test_full_fairness(4);
+      "fair_cap16": test_full_fairness(16);
+      "restore16": test_full_restore();
+      "radix": test_full_radix();
+      default: begin
+        bit known;
+        run_big_test(test_name, known);
+        if (!known) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     // Collect the masters' own checks

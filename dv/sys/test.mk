@@ -12,20 +12,34 @@ $(eval $(call obm_test,sys_options,obm_sys_tb,$(SYS_FILES) -GBUILD=2 -GEXTENDED_
 # Further tests on the main build's binary
 # $(1) name, $(2) run arguments
 define obm_sys_run
-TESTS += $(1)
-test-$(1): $(BUILD)/sys_regs/Vobm_sys_tb
-	@mkdir -p $(BUILD)/$(1)
-	@echo "run: $(1)"
-	@$(BUILD)/sys_regs/Vobm_sys_tb +verilator+rand+reset+2 $(2) 2>&1 | tee $(BUILD)/$(1)/run.log
-	@grep -q "^TEST PASSED" $(BUILD)/$(1)/run.log || { echo "FAILED: $(1)"; exit 1; }
+$(call obm_run,$(1),$(BUILD)/sys_regs/Vobm_sys_tb,$(2))
 endef
 
 $(eval $(call obm_sys_run,sys_collide,$(SYS_RUN) +test=collide +watchdog=400000))
 $(eval $(call obm_sys_run,sys_sched,$(SYS_RUN) +test=sched +watchdog=1000000))
 $(eval $(call obm_sys_run,sys_mission,$(SYS_RUN) +test=mission +watchdog=1000000))
-$(eval $(call obm_sys_run,sys_fair_w8,$(SYS_RUN) +test=fair_w8 +watchdog=2200000))
-$(eval $(call obm_sys_run,sys_fair_mix1,$(SYS_RUN) +test=fair_mix1 +watchdog=2200000))
-$(eval $(call obm_sys_run,sys_fair_mix2,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
+# Fairness runs on their own build without coverage, which would triple their time
+$(eval $(call obm_test,sys_fair_w8,obm_sys_tb,$(SYS_FILES) -GBUILD=0,$(SYS_RUN) +test=fair_w8 +watchdog=2200000))
+$(eval $(call obm_run,sys_fair_mix1,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix1 +watchdog=2200000))
+$(eval $(call obm_run,sys_fair_mix2,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
+
+# Full build of 128 arrays, radix 4, and its further tests
+$(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
+
+# $(1) name, $(2) run arguments
+define obm_sys128_run
+$(call obm_run,$(1),$(BUILD)/sys128/Vobm_sys_tb,$(2))
+endef
+
+$(eval $(call obm_sys128_run,sys128_fair_cap4,$(SYS_RUN) +test=fair_cap4 +watchdog=2300000))
+$(eval $(call obm_sys128_run,sys128_fair_cap16,$(SYS_RUN) +test=fair_cap16 +watchdog=2300000))
+$(eval $(call obm_sys128_run,sys128_restore,$(SYS_RUN) +test=restore16 +watchdog=200000))
+
+# Radix 2 and 8 at 128 arrays, one build and one short test each
+$(eval $(call obm_test,sys128_r2,obm_sys_tb,$(SYS_FILES) -GBUILD=4,$(SYS_RUN) +test=radix +watchdog=300000))
+$(eval $(call obm_test,sys128_r8,obm_sys_tb,$(SYS_FILES) -GBUILD=5,$(SYS_RUN) +test=radix +watchdog=300000))
+
+-include dv/sys/big.mk
 
 # Software register header against the specification
 TESTS += sys_header
