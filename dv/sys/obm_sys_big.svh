@@ -653,7 +653,9 @@ endtask
   end
 
 localparam int unsigned BIG_RESET_TARGETS = 2;
-localparam int unsigned BIG_RESET_TARGET[BIG_RESET_TARGETS] = '{8, 124};
+// Targets wrap on the smaller builds, which include this file but never run its tests, so
+// that the forced selects stay inside the bus
+localparam int unsigned BIG_RESET_TARGET[BIG_RESET_TARGETS] = '{8 % NUM_ARRAYS, 124 % NUM_ARRAYS};
 
 // Mission reset of one array in mid-run with a dirty map, a write in the first cycle after it
 task automatic big_mission_reset_one(int unsigned target_index);
