@@ -96,9 +96,17 @@ module obm_sram_1rw #(
       bank_q <= bank;
     end
 
+    // Gate the write enable and the word address per bank as well as the enable. A shared
+    // net to every macro of a deep array misses the mission budget before placement.
     for (genvar b = 0; b < Banks; b++) begin : gen_bank
-      logic bank_ce;
-      assign bank_ce = ce_i && (bank == BankW'(b));
+      logic               bank_hit;
+      logic               bank_ce;
+      logic               bank_we;
+      logic [OffsetW-1:0] bank_offset;
+      assign bank_hit    = (bank == BankW'(b));
+      assign bank_ce     = ce_i && bank_hit;
+      assign bank_we     = we_i && bank_hit;
+      assign bank_offset = offset & {OffsetW{bank_hit}};
 
       for (genvar s = 0; s < Slices; s++) begin : gen_slice
         localparam int unsigned Low = s * SliceWidth;
@@ -108,8 +116,8 @@ module obm_sram_1rw #(
             fakeram7_64x21 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -118,8 +126,8 @@ module obm_sram_1rw #(
             fakeram7_64x25 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -128,8 +136,8 @@ module obm_sram_1rw #(
             fakeram7_64x28 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -138,8 +146,8 @@ module obm_sram_1rw #(
             fakeram7_128x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -148,8 +156,8 @@ module obm_sram_1rw #(
             fakeram7_256x32 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -158,8 +166,8 @@ module obm_sram_1rw #(
             fakeram7_256x34 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
@@ -169,8 +177,8 @@ module obm_sram_1rw #(
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (bank_ce),
-                .we_in  (we_i),
-                .addr_in(offset),
+                .we_in  (bank_we),
+                .addr_in(bank_offset),
                 .wd_in  (row_wdata[Low+:SliceWidth]),
                 .rd_out (row_rdata[b][Low+:SliceWidth])
             );
