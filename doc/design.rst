@@ -287,6 +287,32 @@ and one XOR. The MISR update is RAM output, XOR, XOR, and the compare OR tree
 is registered behind it. The scheduler's pass adders start from registered
 charges, and both eight-way minimums take three stages.
 
+The constraints (syn/constraint.sdc) give every port a separate minimum and
+maximum delay. The budgets are fractions of the period:
+
+===================================  ===========  ===========
+Ports                                Max delay    Min delay
+===================================  ===========  ===========
+``bist_rst_ni``, ``mission_rst_ni``  20 % in      5 % in
+APB inputs                           50 % in      5 % in
+mission inputs                       40 % in      5 % in
+APB outputs and ``irq_o``            50 % out     0
+mission outputs                      50 % out     0
+===================================  ===========  ===========
+
+The reset budget is 20 % because both resets must come from a synchronizer flop
+in the clock domain, so they arrive early in the cycle. PREADY is gated by the
+bist reset in the same cycle, and a 50 % reset budget left that path 148 ps
+short after global routing. Before placement the resets are not timed, because
+their nets are buffered only at placement (syn/report_timing.tcl sets a false
+path from them for that report alone).
+
+Deep arrays are built from banks of fakeram7 macros. The mapping gates the
+chip enable, the write enable and the word address per bank, so no mission
+input drives one net to every macro of an array. A macro ignores its write
+enable and address while its chip enable is low, so the gating changes nothing
+else.
+
 Wrapper proofs
 --------------
 
