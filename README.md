@@ -122,7 +122,7 @@ Each figure below was printed by the make target in its row, on fixed seeds.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 1 proved equivalent with eqy (M18), 2 waived (M10, M16), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, and the test plan's cover points | 90 %, every cover point hit | 99.8 % lines (996 of 998), 99.7 % branches (368 of 369), 41 of 41 cover points | `make coverage` |
-| `make ci` wall time | within 30 minutes on 8 cores, within 90 minutes on 2 cores | not measured end to end on this revision (see known issues) | `make ci` |
+| `make ci` wall time on a clean clone | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 48 min 10 s on 4 cores (`taskset -c 0-3 make -j4 -k ci`, beside a layout run on the other four), all targets passed; 8 and 2 cores not measured (see known issues) | `make ci` |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | -27.4 ps in to register (36 macro write enables of one 3,000-word array), +282 ps register to register, +740 ps register to output, before the per-bank gating described under known issues | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data, +85 ps in to register, +25 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 734,394 cells, 123,525 flops, 669 fakeram7 macros | `make synth` |
@@ -132,7 +132,7 @@ Each figure below was printed by the make target in its row, on fixed seeds.
 | worst setup slack, routed reduced build, slow corner | 0 ps or more at 2.604 ns | +363.7 ps, TNS 0 | `make pnr` |
 | worst hold slack, routed reduced build, fast corner | 0 ps or more | -12.0 ps (register to the write-data pins of the 256x32 macro), TNS -1,068 ps | `make pnr` |
 | gate-level reset from X in Icarus, routed reduced build | every control output known, first-cycle write read back | pass, 2,026 checks | `make gl-reset` |
-| gate-level top-level test, reduced build | pass | pass on the RTL and on the synthesized netlist (20,039 checks) | `make gl-test` |
+| gate-level top-level test, reduced build | pass | pass on the RTL, the synthesized netlist and the routed netlist (20,039 checks each) | `make gl-test` |
 
 The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 
@@ -164,9 +164,9 @@ tree, because it has not been through the full regression. A shallower fail log
 - `make synth` has missed 2.604 ns on both of its full runs. The first gave -575 ps, which registering the bank select removed. The second, on the RTL before the per-bank gating below, gave -27.4 ps in to register at the slow corner before placement: the mission request of a 3,000-word array reaches the write enables of its 36 fakeram7 macros through one unbuffered gate (180 fF, 1,183 ps). The ASAP7 mapping now gates the write enable and word address per bank, as it already gated the chip enable. A 4-array trial build of the deepest shapes measured +659 ps after that change against +112 ps before, but the 128-array build has not been rerun (one run takes about 2 h 20 min).
 - The same `make synth` run shows -1.5 ps hold slack at the fast corner on the write-data pins of the macros, before clock-tree synthesis and hold repair. It has not been measured after placement at full size.
 - `make pnr` routed the reduced build with no DRC violation and met setup, but missed hold at the fast corner by 12.0 ps on the write-data pins of the 256x32 macro, which the fetched-word register reaches through one gate (TNS -1,068 ps). The fix is not made yet. The earlier attempt stopped after global routing with -148 ps setup on the reset path, which the 20 % reset budget removed. The layout ran on the revision before the array-number port and the per-bank RAM gating, so neither is laid out, and `make pnr` prints its figures with grep, which does not yet fail on every missing report section.
-- The gate-level targets passed on the synthesized netlist of the reduced build taken from the layout run below, whose RTL is the revision before the array-number port and the per-bank RAM gating. They have not run on a routed netlist.
+- The gate-level targets passed on the synthesized and routed netlists of the layout run above, whose RTL is the revision before the array-number port and the per-bank RAM gating, and they have no SDF timing. The two flop arrays of the top-level test are aborted after a fixed time rather than at a known point of the run.
 - Every tile is above the plan's flop budget of about 4W + 135 (199 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf up to 86 before synthesis merges its configuration registers across tiles.
-- `make ci` has not been timed end to end on this revision. The first timing run of `taskset -c 0,1 make -j2 -k ci` on a clean clone was void, because a system testbench file did not build on the smaller system configurations, and the rerun on a clean clone of the fixed revision (four cores, beside the layout run) had not finished when these figures were written. From the CPU time of each build and run, `make -j8 ci` is estimated at 20 to 25 minutes and the 2-core run at 75 to 85 minutes, inside the 90-minute limit with little margin: the two 2,000,000-cycle fairness runs at 128 arrays take about 18 CPU minutes each (about 1,800 cycles a second). The 128-array fairness figures above were printed by the tests of `make test-sys128_fair_cap4` and `-cap16` in a build of the same sources with the Makefile's flags, not yet by the make targets themselves.
+- `make ci` has not been timed on 8 cores or on 2 cores for this revision. The first 2-core run (`taskset -c 0,1 make -j2 -k ci` on a clean clone) was void, because a system testbench file did not build on the smaller system configurations. The only complete run of the fixed revision took 48 min 10 s on 4 cores while a layout run used the other four. From the CPU time of each build and run, `make -j8 ci` is estimated at 20 to 25 minutes and the 2-core run at 75 to 85 minutes, inside the 90-minute limit with little margin: the two 2,000,000-cycle fairness runs at 128 arrays take about 18 CPU minutes each (about 1,800 cycles a second).
 - Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutant M16 (an extra iteration in the lowest-set-bit tree) is waived as equivalent: a Yosys SAT miter of the mutated module against the original proves it, but eqy's partition step did not finish on it. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place.
 - Verilator 5.052 counts 0 for an `if` or `case` arm that ends in a `return` inside a function, so the CAP and WEIGHT clamps of `obm_apb_regs.sv` (lines 52 and 53) and the march position functions of `obm_march_seq.sv` (lines 96 and 100 to 113) are excluded from line coverage. The cover points that show their values (CAP and WEIGHT 0 and above 16, every phase and compare point) are hit. Rewriting those functions with one exit would let the lines count. The checker cover point at `obm_ctrl_chk.sv` line 61 is never hit.
 - The 128-array tests run one seed each. The scheduler model's tree delay (2 + 2 x levels cycles) is an estimate, and the status test compares the first sixteen decisions per domain within one, because tie-breaking depends on decision timing.
