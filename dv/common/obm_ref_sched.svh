@@ -5,10 +5,16 @@
   localparam longint unsigned REF_STRIDE_BASE = 720720;
   typedef int unsigned ref_table_t[REF_MAX_ARRAYS];
 
-  // Cycles of a run without mission traffic: scan1 reads back to back, scan2 words of
-  // fetch, gap and write-back
+  // Run lengths without mission traffic, taken from the TRSMarch model once per shape
+  longint unsigned run_length_cache[int];
+
   function automatic longint unsigned run_cycles(int unsigned depth, bit extended);
-    return extended ? 22 * depth : 18 * depth;
+    int key = 2 * int'(depth) + int'(extended);
+    if (!run_length_cache.exists(key)) begin
+      trsmarch_model model = new(depth, 1, extended);
+      run_length_cache[key] = model.idle_cycles();
+    end
+    return run_length_cache[key];
   endfunction
 
   // Map state a given number of cycles into a run without mission traffic: 0 clean, 1 dirty,
@@ -16,12 +22,12 @@
   // end of M2 scan2 and from the start of M4 scan2 to the end of M5 scan2.
   function automatic int unsigned run_map_state(int unsigned depth, bit extended,
                                                 longint signed offset, int unsigned margin);
-    longint signed scan2 = extended ? 4 * depth : 3 * depth;
+    trsmarch_model model = new(depth, 1, extended);
     longint signed edges[4];
-    edges[0] = depth;
-    edges[1] = 2 * depth + 2 * scan2;
-    edges[2] = 4 * depth + 2 * scan2;
-    edges[3] = 5 * depth + 4 * scan2;
+    edges[0] = model.step_cycle(1);
+    edges[1] = model.step_cycle(4);
+    edges[2] = model.step_cycle(6);
+    edges[3] = model.step_cycle(9);
     foreach (edges[i]) if (offset > edges[i] - margin && offset < edges[i] + margin) return 2;
     if (offset < edges[0]) return 0;
     if (offset < edges[1]) return 1;

@@ -201,6 +201,13 @@
       return ops.size() + writes();
     endfunction
 
+    // Cycles on an idle port before a step starts, counted as idle_cycles does
+    function int step_cycle(int step);
+      int cycles = step_first[step];
+      for (int k = 0; k < step_first[step]; k++) if (ops[k].we) cycles++;
+      return cycles;
+    endfunction
+
     function int ops_per_word(int step);
       return !trs_step_scan2(step) ? 1 : (extended ? 3 : 2);
     endfunction

@@ -44,7 +44,7 @@ task automatic sched_settle_and_restore();
   wr(greg(REG_ARRAY_DUE), domain_arrays(1));
   wr(dreg(1, REG_DCTRL), dctrl_value(1, 0, 1, 8));
   wr(greg(REG_CTRL), ctrl_value(1, 4));
-  settle_cycles = 2 * NUM_ARRAYS + 4 * obm_tree_levels(NUM_ARRAYS, RADIX) + 16;
+  settle_cycles = SETTLE_CYCLES;
   $display("[%0t] settle window of %0d cycles", $time, settle_cycles);
   for (int i = 0; i < settle_cycles / 3 + 8; i++) begin
     host.xfer(1'b0, greg(REG_STATUS), '0, 4'h0, 3'b001, result);
