@@ -2,13 +2,16 @@
 
 module obm_sched_select
   import obm_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_W = 8,
+    parameter logic [OBM_NUM_DOMAINS-1:0] USED = '1
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Domain state from the scheduler
     input logic [OBM_NUM_DOMAINS-1:0][OBM_WEIGHT_W-1:0] weight_i,
-    input logic [OBM_NUM_DOMAINS-1:0][             7:0] dom_count_i,
+    input logic [OBM_NUM_DOMAINS-1:0][     COUNT_W-1:0] dom_count_i,
     input logic [OBM_NUM_DOMAINS-1:0]                   eligible_i,
     input logic [      OBM_AGE_W-1:0]                   age_limit_i,
 
@@ -27,7 +30,7 @@ module obm_sched_select
 
   localparam int unsigned ND = OBM_NUM_DOMAINS;
   localparam int unsigned PASS_W = OBM_PASS_W;
-  localparam int unsigned CHARGE_W = OBM_STRIDE_W + 8;
+  localparam int unsigned CHARGE_W = OBM_STRIDE_W + COUNT_W;
   localparam int unsigned CLAMP_BIT = 40;
   localparam int unsigned OFFSET_BIT = 46;
   localparam int unsigned ELIG_KEY_W = 2 + PASS_W + 2 * OBM_DOMAIN_W;
@@ -60,14 +63,17 @@ module obm_sched_select
 
   // Recompute the charge as stride times in-flight count in its own stage. An
   // incremental charge would drift when a weight changes with arrays in flight.
+  // A domain without arrays keeps a zero charge and pass, so its logic is left out.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stride_q <= '0;
       charge_q <= '0;
     end else begin
       for (int unsigned d = 0; d < ND; d++) begin
-        stride_q[d] <= obm_stride(weight_i[d]);
-        charge_q[d] <= CHARGE_W'(stride_q[d]) * CHARGE_W'(dom_count_i[d]);
+        if (USED[d]) begin
+          stride_q[d] <= obm_stride(weight_i[d]);
+          charge_q[d] <= CHARGE_W'(stride_q[d]) * CHARGE_W'(dom_count_i[d]);
+        end
       end
     end
   end
@@ -88,7 +94,9 @@ module obm_sched_select
 
   always_comb begin
     for (int unsigned d = 0; d < ND; d++) begin
-      if (offset_fire) begin
+      if (!USED[d]) begin
+        pass_next[d] = '0;
+      end else if (offset_fire) begin
         if (pass_q[d][PASS_W-1:OFFSET_BIT] == '0) begin
           pass_next[d] = '0;
         end else begin

@@ -41,6 +41,28 @@ module obm_scheduler
 
   localparam logic [ND-1:0][N-1:0] DOM_MASK = domain_masks();
 
+  // Size the domain counts to the largest domain, because a count never exceeds its arrays
+  function automatic int unsigned largest_domain();
+    int unsigned largest = 1;
+    for (int unsigned d = 0; d < ND; d++) begin
+      if ($countones(DOM_MASK[d]) > largest) largest = $countones(DOM_MASK[d]);
+    end
+    return largest;
+  endfunction
+
+  localparam int unsigned DOM_COUNT_W = $clog2(largest_domain() + 1);
+
+  // Domains that hold at least one array
+  function automatic logic [ND-1:0] used_domains();
+    logic [ND-1:0] used;
+    for (int unsigned d = 0; d < ND; d++) begin
+      used[d] = |DOM_MASK[d];
+    end
+    return used;
+  endfunction
+
+  localparam logic [ND-1:0] DOM_USED = used_domains();
+
   function automatic logic [OBM_DOMAIN_W-1:0] domain_of(logic [OBM_ARRAY_W-1:0] array);
     logic [OBM_DOMAIN_W-1:0] domain = '0;
     for (int unsigned a = 0; a < N; a++) begin
@@ -86,7 +108,8 @@ module obm_scheduler
   logic       [             N-1:0]                   abort_q;
   logic       [             N-1:0]                   abort_hit;
   logic       [               7:0]                   count_q;
-  logic       [            ND-1:0][             7:0] dom_count_q;
+  logic       [            ND-1:0][ DOM_COUNT_W-1:0] dom_count_q;
+  logic       [            ND-1:0][             7:0] dom_inflight;
   logic       [            ND-1:0]                   eligible;
 
   // Decision pipeline
@@ -221,11 +244,19 @@ module obm_scheduler
     end else begin
       count_q <= count_q + 8'(issue_fire) + 8'(restore_count) - 8'(terminal_count);
       for (int unsigned d = 0; d < ND; d++) begin
-        dom_count_q[d] <= dom_count_q[d]
-            + 8'(issue_fire && (issue_domain == OBM_DOMAIN_W'(d)))
-            + 8'(restore_count && (evt_domain == OBM_DOMAIN_W'(d)))
-            - 8'(terminal_count && (evt_domain == OBM_DOMAIN_W'(d)));
+        if (DOM_USED[d]) begin
+          dom_count_q[d] <= dom_count_q[d]
+              + DOM_COUNT_W'(issue_fire && (issue_domain == OBM_DOMAIN_W'(d)))
+              + DOM_COUNT_W'(restore_count && (evt_domain == OBM_DOMAIN_W'(d)))
+              - DOM_COUNT_W'(terminal_count && (evt_domain == OBM_DOMAIN_W'(d)));
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < ND; d++) begin
+      dom_inflight[d] = 8'(dom_count_q[d]);
     end
   end
 
@@ -238,7 +269,10 @@ module obm_scheduler
     end
   end
 
-  obm_sched_select u_select (
+  obm_sched_select #(
+      .COUNT_W(DOM_COUNT_W),
+      .USED   (DOM_USED)
+  ) u_select (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .weight_i      (cfg.dom_weight),
@@ -414,7 +448,7 @@ module obm_scheduler
   assign cfg.due            = due_q;
   assign cfg.inflight       = inflight_q;
   assign cfg.inflight_count = count_q;
-  assign cfg.dom_inflight   = dom_count_q;
+  assign cfg.dom_inflight   = dom_inflight;
   assign cfg.settling       = settling;
 
 endmodule

@@ -31,15 +31,20 @@ module obm_scheduler_chk
 
   localparam int unsigned ND = OBM_NUM_DOMAINS;
 
-  logic [             7:0] counted;
-  logic [            11:0] dom_sum;
-  logic [OBM_DOMAIN_W-1:0] table_domain;
-  logic                    array_enabled;
+  logic [             7:0]      counted;
+  logic [            11:0]      dom_sum;
+  logic [          ND-1:0][7:0] dom_counted;
+  logic [OBM_DOMAIN_W-1:0]      table_domain;
+  logic                         array_enabled;
 
   always_comb begin
     counted = '0;
     for (int unsigned a = 0; a < NUM_ARRAYS; a++) begin
       counted = counted + 8'(inflight_q[a]);
+    end
+    dom_counted = '0;
+    for (int unsigned a = 0; a < NUM_ARRAYS; a++) begin
+      dom_counted[DOMAIN[a][OBM_DOMAIN_W-1:0]] += 8'(inflight_q[a]);
     end
     dom_sum = '0;
     for (int unsigned d = 0; d < ND; d++) begin
@@ -82,6 +87,10 @@ module obm_scheduler_chk
   else
     $error("obm_scheduler: in-flight count %0d, bits %0d, domains %0d", count_q, counted, dom_sum);
 
+  // Each domain count matches its own in-flight bits, so it fits the largest domain
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dom_count_q == dom_counted)
+  else $error("obm_scheduler: domain in-flight counts %0h, bits %0h", dom_count_q, dom_counted);
+
   // START and ABORT name an existing array
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cmd_valid_q || cmd_op == CMD_CONFIG || 32'(cmd_array) < NUM_ARRAYS)
@@ -116,7 +125,7 @@ bind obm_scheduler obm_scheduler_chk #(
     .issue_domain  (issue_domain),
     .inflight_q    (inflight_q),
     .count_q       (count_q),
-    .dom_count_q   (dom_count_q),
+    .dom_count_q   (dom_inflight),
     .cfg_enable    (cfg_enable),
     .cfg_cap       (cfg_cap),
     .cfg_dom_enable(cfg_dom_enable),
