@@ -41,7 +41,7 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
 
 TESTS :=
 
-.PHONY: all ci lint test elab formal model synth pnr mutants clean tools-check
+.PHONY: all ci lint test elab formal model synth pnr pnr-report mutants clean tools-check
 all: lint test elab
 
 tools-check:
@@ -140,6 +140,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+pnr-report:
+	$(MAKE) -C syn pnr-report
 
 # Mutants: one job per row of the table, each after the build of its test has filled the
 # compiler cache, then the verdict over every row. A mutant builds with the same JOBS as

@@ -13,7 +13,7 @@ FULL  = asap7/osier_full/base
 UNITS = asap7/osier_units/base
 PNR   = asap7/osier_pnr/base
 
-.PHONY: synth synth-full synth-units pnr
+.PHONY: synth synth-full synth-units pnr pnr-report
 
 synth: synth-full synth-units
 
@@ -46,5 +46,9 @@ pnr:
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_pnr.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
 	  OBM_DESIGN=6_final.odb OBM_DESIGN_SDC=6_final.sdc OBM_PLACED=1 run 2>&1 | $(STA_NOISE) \
 	  > $(WORK_HOME)/reports/$(PNR)/obm_timing.txt
-	grep -A12 '^max_delay/setup group\|^min_delay/hold group\|^worst slack\|^tns' \
-	  $(WORK_HOME)/reports/$(PNR)/obm_timing.txt
+	@echo "pnr: sign-off figures"
+	python3 report_pnr.py $(WORK_HOME)/logs/$(PNR) $(WORK_HOME)/reports/$(PNR)
+
+# Sign-off figures of the layout already in WORK_HOME, without running the flow
+pnr-report:
+	python3 report_pnr.py $(WORK_HOME)/logs/$(PNR) $(WORK_HOME)/reports/$(PNR)

@@ -11,13 +11,15 @@ if { !$placed } {
   set_false_path -from [get_ports {bist_rst_ni mission_rst_ni*}]
 }
 
-# Path groups
+# Path groups, disjoint, with the macros counted as registers
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
+set launch [all_registers -clock_pins]
+set capture [all_registers -data_pins]
 group_path -name in2out -from $inputs -to $outputs
-group_path -name in2reg -from $inputs
-group_path -name reg2out -to $outputs
-group_path -name reg2reg -from [all_registers] -to [all_registers]
+group_path -name in2reg -from $inputs -to $capture
+group_path -name reg2out -from $launch -to $outputs
+group_path -name reg2reg -from $launch -to $capture
 
 # Worst slack per group at each corner
 foreach corner {WC BC} delay {max min} check {setup hold} {
