@@ -190,13 +190,16 @@ obm_leaf and obm_tile
 ~~~~~~~~~~~~~~~~~~~~~
 
 The leaf registers the command from its parent node and decodes START and ABORT
-for its own array number into one-cycle pulses. The array number comes in on the
-tile port ``array_id_i``, tied to a constant by ``obm_top``, rather than as a
-parameter. Synthesis folds the constant either way, and tiles of one shape then
-elaborate to one module, which keeps simulation builds of 128 arrays small. CONFIG is a broadcast that loads the
-tile configuration (force enable, FORCE_WAIT, STALL_LIMIT), which resets to the
-register defaults. The leaf's one-entry event slice takes the sequencer's event
-when empty and stamps the array index, and its ready comes from the full flag.
+for its own array number into one-cycle pulses. The array number is compared as
+the command is registered, so each leaf keeps one match flop instead of the 7-bit
+array field. It comes in on the tile port ``array_id_i``, tied to a constant by
+``obm_top``, rather than as a parameter. Synthesis folds the constant either way,
+and tiles of one shape then elaborate to one module, which keeps simulation builds
+of 128 arrays small. CONFIG is a broadcast that loads the tile configuration
+(force enable, FORCE_WAIT, STALL_LIMIT), which resets to the register defaults.
+The leaf's one-entry event slice takes the sequencer's event when empty, and its
+ready comes from the full flag. The array index is stamped on the event as it
+leaves the slice, so it is a tie-off rather than seven flops.
 
 ``obm_tile`` only connects the wrapper, the RAM, the sequencer, the signature
 unit and the leaf through their interfaces (``obm_test_if``, ``obm_map_if``,
@@ -225,6 +228,14 @@ sets the due bit again. A settle counter blocks decisions for
 ``SETTLE_CYCLES`` cycles after reset, which obm_ctrl sets to
 2 * NUM_ARRAYS + 4 * L + 16 for L tree levels. A prescaler and eight
 period timers set due bits on expiry.
+
+Each domain count is as wide as the largest domain of the build needs, because a
+count never exceeds the arrays of its domain, and the checker compares every count
+with the in-flight bits of its arrays. A domain to which the build maps no array
+keeps a zero count, a zero charge and a zero pass, so its adders and multiplier
+are left out. It is never eligible, and its registers still read and write as
+specified. At 4 arrays this takes the controller from about 35,900 to about
+25,300 cells (``make synth``, reduced build kept per unit).
 
 Domain selection is in ``obm_sched_select``. Stride and charge are registers, the
 charge being stride times the domain's in-flight count, so the 48-bit pass adder
