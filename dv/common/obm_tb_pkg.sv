@@ -6,6 +6,7 @@ package obm_tb_pkg;
   typedef bit [TB_MAX_W-1:0] word_t;
 
   `include "obm_tb_misr.svh"
+  `include "obm_tb_prng.svh"
 
   // Fault classes
   typedef enum int {

@@ -54,7 +54,6 @@ module obm_wrapper_formal_bench
   logic        [OBM_FORCE_WAIT_W-1:0] force_wait = '0;
   logic                               restore = 1'b0;
 
-  int unsigned                        rng = SEED;
   test_mode_e                         mode = T_FREE;
   scan_step_e                         scan = S_FETCH;
   logic                               scan_down = 1'b0;
@@ -107,16 +106,7 @@ module obm_wrapper_formal_bench
       .restore_i(restore)
   );
 
-  function automatic int unsigned draw(int unsigned range);
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng % range;
-  endfunction
-
-  function automatic logic chance(int unsigned percent);
-    return draw(100) < percent;
-  endfunction
+  obm_tb_pkg::obm_tb_prng rng = new(SEED);
 
   // Legal step addresses of the current map
   function automatic logic [AW-1:0] step_addr(logic down);
@@ -128,19 +118,19 @@ module obm_wrapper_formal_bench
 
   // Drive the mission port and its reset
   task automatic drive_mission();
-    if (reset_left == 0 && draw(3000) == 0) begin
-      reset_left = 1 + draw(3);
+    if (reset_left == 0 && rng.below(3000) == 0) begin
+      reset_left = 1 + rng.below(3);
       n_resets++;
     end
     mission_rst_ni = (reset_left == 0);
     if (reset_left != 0) reset_left--;
-    m_req = chance(busy_pct);
-    m_we = chance(write_pct);
-    m_addr = AW'(draw(DEPTH));
-    m_wdata = WIDTH'(draw(1 << WIDTH));
+    m_req = rng.chance(busy_pct);
+    m_we = rng.chance(write_pct);
+    m_addr = AW'(rng.below(DEPTH));
+    m_wdata = WIDTH'(rng.below(1 << WIDTH));
 
     // Aim some writes at the edge during reorganization
-    if (m_we && u_harness.map.reorg && u_harness.map.dirty && chance(30)) begin
+    if (m_we && u_harness.map.reorg && u_harness.map.dirty && rng.chance(30)) begin
       m_addr = u_harness.map.edge_addr;
     end
   endtask
@@ -148,16 +138,16 @@ module obm_wrapper_formal_bench
   // Any operation on the test side, legal or not
   task automatic drive_free();
     restore = 1'b0;
-    test_valid = chance(70);
-    test_write = chance(40);
-    test_addr = AW'(draw(DEPTH));
-    test_down = chance(50);
-    test_tag = obm_tag_t'(draw(1 << $bits(obm_tag_t)));
-    reorg = chance(50);
-    drop = chance(5);
+    test_valid = rng.chance(70);
+    test_write = rng.chance(40);
+    test_addr = AW'(rng.below(DEPTH));
+    test_down = rng.chance(50);
+    test_tag = obm_tag_t'(rng.below(1 << $bits(obm_tag_t)));
+    reorg = rng.chance(50);
+    drop = rng.chance(5);
 
     // Aim some operations at a legal step
-    if (chance(40)) begin
+    if (rng.chance(40)) begin
       test_addr = step_addr(test_down);
     end
   endtask
@@ -165,8 +155,8 @@ module obm_wrapper_formal_bench
   // Scan2-like fetch and write-back steps, with some illegal ones mixed in
   task automatic drive_scan();
     restore = 1'b0;
-    reorg = chance(10);
-    drop = chance(1);
+    reorg = rng.chance(10);
+    drop = rng.chance(1);
     test_tag = '0;
     unique case (scan)
       S_FETCH: begin
@@ -177,9 +167,9 @@ module obm_wrapper_formal_bench
         test_down = scan_down;
       end
       S_GAP: begin
-        test_valid = chance(30);
+        test_valid = rng.chance(30);
         test_write = 1'b0;
-        test_addr  = AW'(draw(DEPTH));
+        test_addr  = AW'(rng.below(DEPTH));
       end
       default: begin
         test_valid = 1'b1;
@@ -188,11 +178,11 @@ module obm_wrapper_formal_bench
         test_down  = scan_down;
       end
     endcase
-    if (chance(4)) begin
+    if (rng.chance(4)) begin
       test_valid = 1'b1;
       test_write = 1'b1;
-      test_addr  = AW'(draw(DEPTH));
-      test_down  = chance(50);
+      test_addr  = AW'(rng.below(DEPTH));
+      test_down  = rng.chance(50);
     end
   endtask
 
@@ -211,7 +201,7 @@ module obm_wrapper_formal_bench
       default: begin
         if (granted && test_write && test_addr == scan_addr) begin
           scan = S_FETCH;
-          if (chance(8)) scan_down = ~scan_down;
+          if (rng.chance(8)) scan_down = ~scan_down;
         end else if (!live) begin
           scan = S_FETCH;
         end
@@ -247,8 +237,8 @@ module obm_wrapper_formal_bench
     busy_pct = busy;
     write_pct = writes;
     scan = S_FETCH;
-    force_en = chance(70);
-    force_wait = OBM_FORCE_WAIT_W'(draw(6));
+    force_en = rng.chance(70);
+    force_wait = OBM_FORCE_WAIT_W'(rng.below(6));
     for (int unsigned c = 0; c < cycles; c++) begin
       @(negedge clk);
       if (mode == T_SCAN && c != 0) follow_scan(granted_past, u_harness.map.fetch_live);
@@ -277,10 +267,10 @@ module obm_wrapper_formal_bench
     mission_rst_ni = 1'b1;
 
     for (int unsigned round = 0; round < ROUNDS; round++) begin
-      run_phase(T_FREE, FREE_CYCLES, 20 + draw(60), 10 + draw(50));
+      run_phase(T_FREE, FREE_CYCLES, 20 + rng.below(60), 10 + rng.below(50));
       for (int unsigned pass = 0; pass < 6; pass++) begin
-        run_phase(T_SCAN, 20 + draw(SCAN_CYCLES), draw(50), draw(30));
-        run_phase(T_RESTORE, RESTORE_CYCLES, 20 + draw(40), 20 + draw(60));
+        run_phase(T_SCAN, 20 + rng.below(SCAN_CYCLES), rng.below(50), rng.below(30));
+        run_phase(T_RESTORE, RESTORE_CYCLES, 20 + rng.below(40), 20 + rng.below(60));
       end
       $display(
           "[%s] round %0d: %0d reads (%0d complemented), %0d writes, %0d write-backs, %0d refused, %0d edge writes",

@@ -8,20 +8,9 @@ module obm_wrapper_formal_tb #(
   localparam int unsigned NUM_BENCHES = 3;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
 
-  bit clk = 1'b0;
-  bit [NUM_BENCHES-1:0] done;
+  `include "obm_tb_bench.svh"
+
   bit [NUM_BENCHES-1:0] failed;
-  int unsigned cycle = 0;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog at cycle %0d, benches done %b", cycle, done);
-      $fatal(1, "watchdog");
-    end
-  end
 
   // Geometries of the proofs
   obm_wrapper_formal_bench #(

@@ -1,6 +1,7 @@
 # Wrapper proof harness under random traffic
 
-FORMAL_SIM_FILES := rtl/obm_pkg.sv rtl/obm_test_if.sv rtl/obm_map_if.sv rtl/obm_tile_cfg_if.sv \
+FORMAL_SIM_FILES := -Idv/common dv/common/obm_tb_pkg.sv rtl/obm_pkg.sv rtl/obm_test_if.sv \
+                    rtl/obm_map_if.sv rtl/obm_tile_cfg_if.sv \
                     rtl/obm_wrapper.sv rtl/obm_wrapper_chk.sv rtl/obm_sram_1rw.sv \
                     formal/obm_wrapper_formal.sv dv/formal/obm_wrapper_formal_chk.sv \
                     dv/formal/obm_wrapper_formal_bench.sv dv/formal/obm_wrapper_formal_tb.sv

@@ -13,7 +13,6 @@ module obm_ram_bench #(
 
   localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned RECENT = 16;
-  localparam int unsigned WORDS = (WIDTH + 31) / 32;
 
   logic             ce;
   logic             we;
@@ -36,29 +35,17 @@ module obm_ram_bench #(
   // Reference contents, written words only
   logic [WIDTH-1:0] reference[int unsigned];
   int unsigned recent[RECENT];
-  int unsigned state = SEED;
   int unsigned reads_checked;
   int unsigned writes;
 
-  function automatic int unsigned random();
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WORDS*32-1:0] value;
-    for (int unsigned k = 0; k < WORDS; k++) value[k*32+:32] = random();
-    return value[WIDTH-1:0];
-  endfunction
+  obm_tb_pkg::obm_tb_prng rng = new(SEED);
 
   // Bias addresses towards recent writes and the bank edges
   function automatic int unsigned pick_address();
-    case (random() % 4)
-      0: return recent[random()%RECENT];
-      1: return (random() % 2) ? DEPTH - 1 - random() % 4 : random() % 4;
-      default: return random() % DEPTH;
+    case (rng.next() % 4)
+      0: return recent[rng.below(RECENT)];
+      1: return rng.below(2) ? DEPTH - 1 - rng.below(4) : rng.below(4);
+      default: return rng.below(DEPTH);
     endcase
   endfunction
 
@@ -89,11 +76,11 @@ module obm_ram_bench #(
       read_address = address;
 
       // Drive a random access
-      ce = (random() % 8) != 0;
-      we = (random() % 2) == 0;
+      ce = rng.below(8) != 0;
+      we = rng.below(2) == 0;
       address = pick_address();
       addr = AW'(address);
-      wdata = random_word();
+      wdata = WIDTH'(rng.word(WIDTH));
       #1;
 
       // Check the previous read while the next access is on the pins
@@ -111,7 +98,7 @@ module obm_ram_bench #(
       // Record the new write
       if (ce && we) begin
         reference[address] = wdata;
-        recent[random()%RECENT] = address;
+        recent[rng.below(RECENT)] = address;
         writes++;
       end
 

@@ -5,15 +5,9 @@ module obm_ram_tb;
   localparam int unsigned NUM_BENCHES = 8;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
-  logic clk;
+  `include "obm_tb_bench.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  logic        [NUM_BENCHES-1:0] done;
-  int unsigned                   errors[NUM_BENCHES];
+  int unsigned errors[NUM_BENCHES];
 
   obm_ram_bench #(
       .DEPTH(64),
@@ -95,19 +89,11 @@ module obm_ram_tb;
       .errors(errors[7])
   );
 
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles, done %b", WATCHDOG_CYCLES, done);
-    $fatal(1, "watchdog");
-  end
-
   // Verdict
   initial begin
     int unsigned total;
     wait (&done);
-    total = 0;
-    foreach (errors[k]) total += errors[k];
+    total = bench_total(errors);
     if (total == 0) $display("TEST PASSED: ram, %0d geometries", NUM_BENCHES);
     else $display("TEST FAILED: ram, %0d errors", total);
     $finish;

@@ -6,29 +6,15 @@ package obm_signature_model_pkg;
   localparam int unsigned MAX_W = OBM_MAX_WIDTH;
   typedef logic [MAX_W-1:0] word_t;
 
-  // Small xorshift generator, one per bench so benches do not share a stream
-  class obm_prng;
-    int unsigned state;
-
+  // Generator of one bench, so benches do not share a stream
+  class obm_prng extends obm_tb_pkg::obm_tb_prng;
     function new(int unsigned seed);
-      state = (seed == 0) ? 32'h1234_5678 : seed;
+      super.new(seed);
     endfunction
 
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return next() % limit;
-    endfunction
-
+    // Draw the full model width on every call, so the stream of a seed does not depend on the width
     function word_t word(int unsigned width);
-      word_t value;
-      for (int unsigned k = 0; k < MAX_W; k += 32) value[k+:32] = next();
-      return value & ((word_t'(1) << width) - 1);
+      return word_t'(super.word(MAX_W)) & ((word_t'(1) << width) - 1);
     endfunction
   endclass
 

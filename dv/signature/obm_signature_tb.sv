@@ -5,15 +5,9 @@ module obm_signature_tb;
   localparam int unsigned NUM_BENCHES = 6;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
-  logic clk;
+  `include "obm_tb_bench.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  logic        [NUM_BENCHES-1:0] done;
-  int unsigned                   errors[NUM_BENCHES];
+  int unsigned errors[NUM_BENCHES];
 
   obm_signature_bench #(
       .WIDTH(8),
@@ -70,19 +64,11 @@ module obm_signature_tb;
       .errors(errors[5])
   );
 
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles, done %b", WATCHDOG_CYCLES, done);
-    $fatal(1, "watchdog");
-  end
-
   // Verdict
   initial begin
     int unsigned total;
     wait (&done);
-    total = 0;
-    foreach (errors[k]) total += errors[k];
+    total = bench_total(errors);
     if (total == 0) $display("TEST PASSED: signature, widths 8 9 13 13-base 64 144");
     else $display("TEST FAILED: signature, %0d errors", total);
     $finish;

@@ -177,31 +177,10 @@ module obm_wrapper_bench
   );
 
   // Random numbers, own generator per bench
-  int unsigned rng = SEED;
-
-  function automatic int unsigned rnd();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned rnd_below(int unsigned n);
-    return rnd() % n;
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rnd_below(100) < percent;
-  endfunction
+  obm_tb_pkg::obm_tb_prng rng = new(SEED);
 
   function automatic word_t rand_word();
-    word_t w;
-    int unsigned r = 0;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (i % 32 == 0) r = rnd();
-      w[i] = r[i%32];
-    end
-    return w;
+    return word_t'(rng.word(WIDTH));
   endfunction
 
   // Errors and progress
@@ -538,12 +517,12 @@ module obm_wrapper_bench
 
   function automatic int pick_addr();
     int unsigned sel;
-    if (!chance(m_hot_pct)) return rnd_below(DEPTH);
-    sel = rnd_below(4);
+    if (!rng.chance(m_hot_pct)) return rng.below(DEPTH);
+    sel = rng.below(4);
     if (sel == 0 && model_dirty()) return model_edge();
     if (sel == 1 && f_live) return f_addr;
     if (sel == 2) return m_hot_word;
-    return rnd_below(2) == 0 ? 0 : DEPTH - 1;
+    return rng.below(2) == 0 ? 0 : DEPTH - 1;
   endfunction
 
   function automatic mission_op_t new_op(bit we, int addr, bit release_op);
@@ -606,8 +585,8 @@ module obm_wrapper_bench
     // Generate the next request
     arrive = 1'b0;
     unique case (mmode)
-      M_RANDOM: arrive = (mq.size() == 0) && chance(m_load);
-      M_QUEUE: arrive = chance(m_load);
+      M_RANDOM: arrive = (mq.size() == 0) && rng.chance(m_load);
+      M_QUEUE: arrive = rng.chance(m_load);
       M_SAT: arrive = mq.size() == 0;
       default: arrive = 1'b0;
     endcase
@@ -617,7 +596,7 @@ module obm_wrapper_bench
         if ((now + 1) % m_write_every == 0) mq.push_back(new_op(1'b1, m_hot_word, 1'b0));
         else mq.push_back(new_op(1'b0, pick_addr(), 1'b0));
       end else begin
-        mq.push_back(new_op(chance(m_we_pct), pick_addr(), 1'b0));
+        mq.push_back(new_op(rng.chance(m_we_pct), pick_addr(), 1'b0));
       end
     end
     present_head();
@@ -655,7 +634,7 @@ module obm_wrapper_bench
   endfunction
 
   function automatic int other_addr(int a);
-    return (a + 1 + rnd_below(DEPTH - 1)) % DEPTH;
+    return (a + 1 + rng.below(DEPTH - 1)) % DEPTH;
   endfunction
 
   function automatic void set_read(int addr, bit fetch);
@@ -690,8 +669,8 @@ module obm_wrapper_bench
     target = (tmode == T_REORG) ? model_edge() : word_addr();
     target_down = (tmode == T_REORG) ? model_edge_down() : elem_down(elem);
     fetch_target = target;
-    if (!chance(inject_pct)) return;
-    if (chance(50) && !(f_live && f_addr == target)) begin
+    if (!rng.chance(inject_pct)) return;
+    if (rng.chance(50) && !(f_live && f_addr == target)) begin
       kind = K_NOFETCH;
     end else begin
       kind = K_OFFEDGE;
@@ -702,8 +681,8 @@ module obm_wrapper_bench
   // After a granted fetch, choose the gap and the write-back form
   function automatic void enter_gap();
     kind = K_NONE;
-    if (chance(inject_pct)) begin
-      unique case (rnd_below(
+    if (rng.chance(inject_pct)) begin
+      unique case (rng.below(
           3
       ))
         0: kind = K_DIR;
@@ -717,9 +696,9 @@ module obm_wrapper_bench
       return;
     end
     wstep = W_GAP;
-    gap_read = chance(30);
-    gap_addr = rnd_below(DEPTH);
-    gap_left = 1 + rnd_below(2);
+    gap_read = rng.chance(30);
+    gap_addr = rng.below(DEPTH);
+    gap_left = 1 + rng.below(2);
   endfunction
 
   function automatic void enter_word();
@@ -861,7 +840,7 @@ module obm_wrapper_bench
 
       T_READS: begin
         nx_reorg = 1'b0;
-        if (granted || !t_valid || t_write) set_read(rnd_below(DEPTH), 1'b0);
+        if (granted || !t_valid || t_write) set_read(rng.below(DEPTH), 1'b0);
       end
 
       T_RUN, T_REORG: begin
@@ -890,7 +869,7 @@ module obm_wrapper_bench
           st_restores++;
           request_check("after restore");
           tmode = T_IDLE;
-          linger = rnd_below(4);
+          linger = rng.below(4);
           nx_reorg = linger != 0;
           set_idle();
           return;
@@ -933,7 +912,7 @@ module obm_wrapper_bench
   function automatic void release_hook();
     mission_op_t op;
     if (mmode == M_OFF || mmode == M_IDLE || !release_access) return;
-    op = new_op(chance(50), rnd_below(DEPTH), 1'b1);
+    op = new_op(rng.chance(50), rng.below(DEPTH), 1'b1);
     op.arrival = now;
     mq.delete();
     mq.push_back(op);
@@ -1051,7 +1030,7 @@ module obm_wrapper_bench
       m_we_pct = 0;
       start_run();
       // Let the run reach a random point before writes come
-      cycles(rnd_below(30 * DEPTH));
+      cycles(rng.below(30 * DEPTH));
       m_we_pct = 5;
       wait_until_run_done(200 * DEPTH * 20, "aborted run");
       cycles(4);
@@ -1075,7 +1054,7 @@ module obm_wrapper_bench
     m_we_pct = 50;
     m_hot_pct = 80;
     for (int r = 0; r < 40; r++) begin
-      make_dirty(1 + rnd_below(DEPTH - 1), r % 2 == 1);
+      make_dirty(1 + rng.below(DEPTH - 1), r % 2 == 1);
       mmode = M_RANDOM;
       start_reorg();
       nx_reorg = 1'b1;
@@ -1465,8 +1444,8 @@ module obm_wrapper_bench
     m_we_pct = 20;
     for (int r = 0; r < 20; r++) begin
       tmode = T_READS;
-      cycles(20 + rnd_below(50));
-      mission_reset(1 + rnd_below(3));
+      cycles(20 + rng.below(50));
+      mission_reset(1 + rng.below(3));
       cycles(3);
     end
 
@@ -1474,9 +1453,9 @@ module obm_wrapper_bench
     abort_on_write = 1'b0;
     for (int r = 0; r < 10; r++) begin
       start_run();
-      while (tmode == T_RUN && !(model_dirty() && chance(5))) @(sb_done);
+      while (tmode == T_RUN && !(model_dirty() && rng.chance(5))) @(sb_done);
       if (model_dirty()) st_reset_dirty++;
-      mission_reset(1 + rnd_below(2));
+      mission_reset(1 + rng.below(2));
       if (tmode != T_IDLE || model_dirty()) error("run survived a mission reset");
       cycles(3);
     end
@@ -1487,7 +1466,7 @@ module obm_wrapper_bench
     for (int r = 0; r < 10; r++) begin
       m_we_pct = 0;
       start_run();
-      while (!(tmode == T_RUN && model_dirty() && chance(
+      while (!(tmode == T_RUN && model_dirty() && rng.chance(
           10
       ))) begin
         @(sb_done);
@@ -1496,9 +1475,9 @@ module obm_wrapper_bench
       m_we_pct = 30;
       while (tmode == T_RUN) @(sb_done);
       m_we_pct = 0;
-      for (int i = rnd_below(8); i > 0 && tmode == T_REORG; i--) @(sb_done);
+      for (int i = rng.below(8); i > 0 && tmode == T_REORG; i--) @(sb_done);
       if (tmode == T_REORG && model_dirty()) st_reset_restore++;
-      mission_reset(1 + rnd_below(2));
+      mission_reset(1 + rng.below(2));
       if (model_dirty()) error("map dirty after a mission reset");
       cycles(3);
     end

@@ -6,22 +6,11 @@ module obm_wrapper_tb;
   localparam int unsigned NUM_BENCHES = 5;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
 
-  bit clk = 1'b0;
-  bit [NUM_BENCHES-1:0] done;
+  `include "obm_tb_bench.svh"
+
   bit [NUM_BENCHES-1:0] failed;
   int unsigned review_passed[NUM_BENCHES];
   int unsigned review_failed[NUM_BENCHES];
-  int unsigned cycle = 0;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog at cycle %0d, benches done %b", cycle, done);
-      $fatal(1, "watchdog");
-    end
-  end
 
   // Geometries: shallow, non-power of two, tiny and wide, odd width, no forced slots
   obm_wrapper_bench #(
@@ -96,14 +85,12 @@ module obm_wrapper_tb;
 
   // Collect the verdicts
   initial begin
-    int unsigned passed_cases = 0;
-    int unsigned failed_cases = 0;
+    int unsigned passed_cases;
+    int unsigned failed_cases;
     wait (&done);
     @(posedge clk);
-    for (int i = 0; i < NUM_BENCHES; i++) begin
-      passed_cases += review_passed[i];
-      failed_cases += review_failed[i];
-    end
+    passed_cases = bench_total(review_passed);
+    failed_cases = bench_total(review_failed);
     if (|failed) begin
       $display("TEST FAILED: benches failing %b, review cases %0d passed %0d failed", failed,
                passed_cases, failed_cases);
