@@ -696,8 +696,10 @@ Settle window
 For 2 * NUM_ARRAYS + 4 * L + 16 cycles after bist reset release, where L is the
 number of tree levels (STATUS.SETTLING = 1), no
 START is issued, so every RESTORING reaches the controller before the first
-decision. A RESTORING for an array that the controller already counts in flight
-is ignored. Otherwise it marks the array in flight and adds to the charge.
+decision. Each RESTORING marks its array in flight and adds to the charge. A tile
+sends RESTORING only in its first cycle after bist reset, so a RESTORING never
+finds its array already in flight, and the checkers treat one that does as an
+error.
 
 Soft disable
 ~~~~~~~~~~~~

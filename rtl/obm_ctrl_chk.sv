@@ -13,7 +13,8 @@ module obm_ctrl_chk
     input logic                            evt_valid,
     input logic                            evt_ready,
     input obm_evt_kind_e                   evt_kind,
-    input logic          [OBM_ARRAY_W-1:0] evt_array
+    input logic          [OBM_ARRAY_W-1:0] evt_array,
+    input logic                            settling
 );
 
   logic [OBM_MAX_ARRAYS-1:0] inflight_q;
@@ -51,14 +52,20 @@ module obm_ctrl_chk
   // One START and one terminal event per in-flight period
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !inflight_q[cmd_array]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) terminal |-> inflight_q[evt_array]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start && terminal |-> cmd_array != evt_array);
+
+  // RESTORINGs arrive inside the settle window
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restoring |-> settling);
+
+  // A tile sends RESTORING only in its first cycle after bist reset and no START leaves until
+  // the settle window ends, so a RESTORING never meets its array in flight or started.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restoring |-> !inflight_q[evt_array] && !(start && cmd_array == evt_array));
 
   // The root takes every event
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_ready);
 
   // Exercise the periods
-  cover property (@(posedge clk_i) disable iff (!rst_ni) restoring && !inflight_q[evt_array]);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) restoring && inflight_q[evt_array]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) restoring);
   cover property (@(posedge clk_i) disable iff (!rst_ni) terminal && (evt_kind == EVT_PARKED));
 
 endmodule
@@ -74,5 +81,6 @@ bind obm_ctrl obm_ctrl_chk #(
     .evt_valid(evt_link.valid),
     .evt_ready(evt_link.ready),
     .evt_kind (evt_link.evt.kind),
-    .evt_array(evt_link.evt.array)
+    .evt_array(evt_link.evt.array),
+    .settling (sched_link.settling)
 );

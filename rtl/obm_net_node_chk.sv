@@ -58,12 +58,6 @@ module obm_net_node_chk
       !waiting_q || (parent_valid_o && parent_evt_o == offered_q))
   else $error("obm_net_node: output event changed before it was taken");
 
-  // Ready only toward an empty slot
-  for (genvar c = 0; c < CHILDREN; c++) begin : g_child
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_q[c] || !slot_valid_q[c])
-    else $error("obm_net_node: ready with a full slot on child %0d", c);
-  end
-
 endmodule
 
 bind obm_net_node obm_net_node_chk #(

@@ -32,7 +32,6 @@ module obm_scheduler_chk
   localparam int unsigned ND = OBM_NUM_DOMAINS;
 
   logic [             7:0]      counted;
-  logic [            11:0]      dom_sum;
   logic [          ND-1:0][7:0] dom_counted;
   logic [OBM_DOMAIN_W-1:0]      table_domain;
   logic                         array_enabled;
@@ -45,10 +44,6 @@ module obm_scheduler_chk
     dom_counted = '0;
     for (int unsigned a = 0; a < NUM_ARRAYS; a++) begin
       dom_counted[DOMAIN[a][OBM_DOMAIN_W-1:0]] += 8'(inflight_q[a]);
-    end
-    dom_sum = '0;
-    for (int unsigned d = 0; d < ND; d++) begin
-      dom_sum = dom_sum + 12'(dom_count_q[d]);
     end
     table_domain  = '0;
     array_enabled = 1'b0;
@@ -82,12 +77,9 @@ module obm_scheduler_chk
   else $error("obm_scheduler: terminal event for an array not in flight");
 
   // Counters match the in-flight bits
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q == counted && dom_sum == 12'(count_q))
-  else
-    $error("obm_scheduler: in-flight count %0d, bits %0d, domains %0d", count_q, counted, dom_sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == counted)
+  else $error("obm_scheduler: in-flight count %0d, bits %0d", count_q, counted);
 
-  // Each domain count matches its own in-flight bits, so it fits the largest domain
   assert property (@(posedge clk_i) disable iff (!rst_ni) dom_count_q == dom_counted)
   else $error("obm_scheduler: domain in-flight counts %0h, bits %0h", dom_count_q, dom_counted);
 

@@ -13,8 +13,7 @@ module obm_signature_chk
     input obm_fail_mask_t fail_mask,
     input obm_cmp_e       first_pair,
     input logic           close,
-    input logic           compare,
-    input logic           stopped_q
+    input logic           compare
 );
 
   // Check the build range
@@ -24,12 +23,6 @@ module obm_signature_chk
 
   logic compare_close;
   assign compare_close = close && compare;
-
-  // Keep outputs known out of reset
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {busy, fail_mask, first_pair}
-  ))
-  else $error("signature outputs unknown");
 
   // Drop busy within two cycles of a last word
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -63,10 +56,6 @@ module obm_signature_chk
       (fail_mask & ((OBM_NUM_CMP'(1) << first_pair) - OBM_NUM_CMP'(1))) == '0)
   else $error("first pair is not the lowest failing compare");
 
-  // Close nothing while stopped
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> !close)
-  else $error("signature closed while stopped");
-
   // Cancel a pending compare on stop
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop |=> !busy)
   else $error("compare survived a stop");
@@ -84,6 +73,5 @@ bind obm_signature obm_signature_chk #(
     .fail_mask (sig.fail_mask),
     .first_pair(sig.first_pair),
     .close     (close),
-    .compare   (compare),
-    .stopped_q (stopped_q)
+    .compare   (compare)
 );

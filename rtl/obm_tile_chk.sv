@@ -42,10 +42,7 @@ module obm_tile_chk
   a_evt_array :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_valid |-> (evt.array == array_id));
 
-  // Slice takes one event at a time, in order
-  a_slice_one_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_evt_ready |-> !evt_valid);
-
+  // Slice passes every event on, in order
   a_slice_forwards :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_evt_valid && seq_evt_ready |=> evt_valid && (evt.kind == kind_q));

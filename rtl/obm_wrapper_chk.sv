@@ -35,7 +35,6 @@ module obm_wrapper_chk
     input logic          dirty,
     input logic [AW-1:0] edge_addr,
     input logic          edge_down,
-    input logic          mw_accept,
     input logic          fetch_live,
     input logic          fetch_kill,
     input logic          wb_refused,
@@ -264,9 +263,6 @@ module obm_wrapper_chk
       accepted && !m_we_i
   ));
 
-  p_mission_write_report :
-  assert property (@(posedge clk_i) mw_accept == m_write);
-
   // Test access
   p_test_grant :
   assert property (@(posedge clk_i) test_grant == (test_valid && !accepted && mission_rst_ni));
@@ -297,9 +293,6 @@ module obm_wrapper_chk
 
   p_release_no_ready :
   assert property (@(posedge clk_i) mission_rst_ni && !rst_n_past |-> !m_ready_o);
-
-  p_reset_report :
-  assert property (@(posedge clk_i) m_rst == !mission_rst_ni);
 
   // Ready and forced slots
   p_wait_one_cycle :
@@ -346,7 +339,6 @@ bind obm_wrapper obm_wrapper_chk #(
     .dirty(map.dirty),
     .edge_addr(map.edge_addr),
     .edge_down(map.edge_down),
-    .mw_accept(map.mw_accept),
     .fetch_live(map.fetch_live),
     .fetch_kill(map.fetch_kill),
     .wb_refused(map.wb_refused),

@@ -9,9 +9,15 @@ import sys
 import time
 from collections import defaultdict
 
+HEADER_RE = re.compile(r"^# SystemC::Coverage-\d+\s*$")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
-FIELD_RE = re.compile(r"\x01([^\x02]*)\x02([^\x01]*)")
+FIELD_RE = re.compile(r"\x01([^\x01\x02]*)\x02([^\x01\x02]*)")
+LINES_RE = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
 LABEL_RE = re.compile(r"^\s*(c_\w+)\s*:\s*$")
+
+
+class ParseError(Exception):
+    pass
 
 
 def log(message):
@@ -33,13 +39,26 @@ def test_result(build, test):
 
 
 def parse_points(path):
+    # Every line is the header or one point whose key splits into fields with nothing left over
     points = []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            match = POINT_RE.match(line)
-            if not match:
+        for number, line in enumerate(handle, 1):
+            if HEADER_RE.match(line):
                 continue
-            fields = dict(FIELD_RE.findall("\x01" + match.group(1).lstrip("\x01")))
+            match = POINT_RE.match(line)
+            where = f"{path}:{number}"
+            if not match:
+                raise ParseError(f"{where}: not a coverage point: {line.strip()[:80]!r}")
+            key = "\x01" + match.group(1).lstrip("\x01")
+            pairs = FIELD_RE.findall(key)
+            if "".join(f"\x01{name}\x02{value}" for name, value in pairs) != key:
+                raise ParseError(f"{where}: key does not split into fields")
+            fields = dict(pairs)
+            if not fields.get("f") or not fields.get("t"):
+                raise ParseError(f"{where}: point without a file or a type")
+            if not fields.get("l", "").isdigit() or not LINES_RE.match(fields.get("S", "0")):
+                raise ParseError(f"{where}: bad line number {fields.get('l')!r} or range "
+                                 f"{fields.get('S')!r}")
             points.append((fields, int(match.group(2))))
     return points
 
@@ -59,9 +78,14 @@ def is_rtl(path):
     return path.startswith("rtl/") and path.endswith(".sv") and not path.endswith("_chk.sv")
 
 
+def is_checker(path):
+    return path.startswith("rtl/") and path.endswith("_chk.sv")
+
+
 def read_exclusions(path):
     # Each entry is file:line or file:first-last, then its reason
     exclusions = defaultdict(set)
+    entries = []
     problems = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
@@ -75,8 +99,20 @@ def read_exclusions(path):
                 continue
             first = int(match.group(2))
             last = int(match.group(3) or first)
+            if last < first or not os.path.isfile(match.group(1)):
+                problems.append(f"{path}:{number}: no such file or an empty line range")
+                continue
             exclusions[match.group(1)].update(range(first, last + 1))
-    return exclusions, problems
+            entries.append((f"{path}:{number}", match.group(1), first, last))
+    return exclusions, entries, problems
+
+
+def source_text(path, line):
+    try:
+        with open(path) as handle:
+            return handle.read().splitlines()[line - 1].strip()
+    except (OSError, IndexError):
+        return "(line not found)"
 
 
 def score(points, exclusions):
@@ -144,9 +180,14 @@ def main():
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
     log(f"merged {len(merged_inputs)} data files in {time.time() - started:.0f} s")
 
-    exclusions, problems = read_exclusions(args.exclusions)
+    exclusions, exclusion_entries, problems = read_exclusions(args.exclusions)
     failures.extend(problems)
-    points = parse_points(merged)
+    try:
+        points = parse_points(merged)
+        own_points = {test: parse_points(data) for test, (_, data) in results.items() if data}
+    except ParseError as error:
+        log(f"FAIL {error}")
+        return 1
     lines, branches = score(points, exclusions)
 
     # Report per file
@@ -191,7 +232,7 @@ def main():
         passed, data = results[test]
         if not data:
             continue
-        own_lines, own_branches = score(parse_points(data), exclusions)
+        own_lines, own_branches = score(own_points[test], exclusions)
         own_line_hit = sum(1 for key, count in own_lines.items() if count > 0 and key in lines)
         own_branch_hit = sum(1 for key, count in own_branches.items()
                              if count > 0 and key in branches)
@@ -209,21 +250,47 @@ def main():
             continue
         if fields.get("f") == args.cover:
             cover_counts[fields.get("o", "")] += count
-        elif is_rtl(fields.get("f", "").replace("_chk.sv", ".sv")):
-            checker_counts[(fields.get("f"), fields.get("l"))] += count
+        elif is_checker(fields.get("f", "")):
+            checker_counts[(fields["f"], int(fields["l"]))] += count
     missed = [label for label in labels if cover_counts.get(label, 0) == 0]
     for label in labels:
         state = "hit" if cover_counts.get(label, 0) else "MISSED"
         print(f"cover {label:34} {cover_counts.get(label, 0):10} {state}")
     log(f"cover points: {len(labels) - len(missed)} hit, {len(missed)} missed")
-    checker_missed = sorted(key for key, count in checker_counts.items() if count == 0)
-    log(f"checker cover points: {len(checker_counts) - len(checker_missed)} hit, "
-        f"{len(checker_missed)} missed" +
-        "".join(f"\n  missed {path}:{line}" for path, line in checker_missed))
+
+    # Check the checker cover points, each either hit or excluded with a reason
+    checker_missed = []
+    checker_excluded = []
+    for (path, line), count in sorted(checker_counts.items()):
+        excluded = line in exclusions.get(path, set())
+        if count == 0 and excluded:
+            state = "excluded"
+            checker_excluded.append((path, line))
+        elif count == 0:
+            state = "MISSED"
+            checker_missed.append((path, line))
+        else:
+            state = "hit, EXCLUDED" if excluded else "hit"
+        print(f"checker {path}:{line:<4} {count:10} {state}  {source_text(path, line)}")
+    log(f"checker cover points: {len(checker_counts) - len(checker_missed) - len(checker_excluded)}"
+        f" hit, {len(checker_excluded)} excluded, {len(checker_missed)} missed")
+    if not checker_counts:
+        failures.append("no checker cover points in the coverage data")
+    for path, line in checker_missed:
+        failures.append(f"checker cover point {path}:{line} never hit and not excluded")
+    for (path, line), count in sorted(checker_counts.items()):
+        if count and line in exclusions.get(path, set()):
+            failures.append(f"checker cover point {path}:{line} is hit but excluded")
+    for where, path, first, last in exclusion_entries:
+        if is_checker(path) and not any(p == path and first <= line <= last
+                                        for p, line in checker_counts):
+            failures.append(f"{where}: {path}:{first}-{last} holds no checker cover point "
+                            "of these tests")
 
     print(f"FIGURE coverage_line {line_pct:.1f} target {args.target:g}")
     print(f"FIGURE coverage_branch {branch_pct:.1f} target {args.target:g}")
     print(f"FIGURE cover_points_missed {len(missed)} target 0")
+    print(f"FIGURE checker_cover_points_missed {len(checker_missed)} target 0")
 
     if line_pct < args.target:
         failures.append(f"line coverage {line_pct:.1f}% is under {args.target:g}%")
