@@ -22,37 +22,10 @@ module obm_gl_probe #(
 
 endmodule
 
-bind fakeram7_64x21 obm_gl_probe #(64, 21) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_64x25 obm_gl_probe #(64, 25) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_64x28 obm_gl_probe #(64, 28) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_128x64 obm_gl_probe #(128, 64) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_256x32 obm_gl_probe #(256, 32) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_256x34 obm_gl_probe #(256, 34) u_gl_probe (
-    .clk  (clk),
-    .ce_in(ce_in),
-    .we_in(we_in)
-);
-bind fakeram7_2048x39 obm_gl_probe #(2048, 39) u_gl_probe (
+bind obm_fakeram7_model obm_gl_probe #(
+    .WORDS(WORDS),
+    .BITS (BITS)
+) u_gl_probe (
     .clk  (clk),
     .ce_in(ce_in),
     .we_in(we_in)

@@ -164,12 +164,22 @@ task automatic big_counter_sum(logic [11:0] offset, output longint unsigned sum)
   end
 endtask
 
-// Check one terminal event per START and the counters against the events at the root
+// Check one terminal event per START, nothing in flight and the counters against the root
 task automatic big_check_root(string when);
-  logic [31:0] data;
+  logic [31:0] runs;
+  logic [31:0] aborts;
+  logic [31:0] fails;
+  longint unsigned starts = 0;
+  longint unsigned restores = 0;
+  longint unsigned terminals = 0;
   int unsigned open = 0;
   int unsigned unmatched = 0;
+
+  // Match the events of each array
   for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
+    starts += root_starts[k];
+    restores += root_restoring[k];
+    terminals += root_terminals[k];
     if (root_in_flight[k]) open++;
     if (root_starts[k] + root_restoring[k] != root_terminals[k]) begin
       unmatched++;
@@ -184,16 +194,41 @@ task automatic big_check_root(string when);
              ));
     end
   end
+  $display(
+      "[%0t] %s: root saw %0d STARTs, %0d RESTORINGs, %0d terminal events, %0d accepted back to back",
+      $time, when, starts, restores, terminals, root_back_to_back);
   if (open != 0 || root_in_flight_count != 0)
     fail($sformatf("%s: %0d arrays in flight at the root", when, open));
   if (unmatched != 0) fail($sformatf("%s: %0d arrays with unmatched STARTs", when, unmatched));
+
+  // Compare the domain counters
   for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
-    host.check(dreg(d, REG_RUN_COUNT), root_done[d], '1, $sformatf("%s RUN_COUNT", when));
-    host.check(dreg(d, REG_ABORT_COUNT), root_aborted[d] + root_parked[d], '1, $sformatf(
-               "%s ABORT_COUNT", when));
-    host.check(dreg(d, REG_FAIL_COUNT), root_failed[d], '1, $sformatf("%s FAIL_COUNT", when));
+    rd(dreg(d, REG_RUN_COUNT), runs);
+    rd(dreg(d, REG_ABORT_COUNT), aborts);
+    rd(dreg(d, REG_FAIL_COUNT), fails);
+    $display(
+        "domain %0d: RUN_COUNT %0d ABORT_COUNT %0d FAIL_COUNT %0d, root DONE %0d ABORTED %0d PARKED %0d failing %0d",
+        d, runs, aborts, fails, root_done[d], root_aborted[d], root_parked[d], root_failed[d]);
+    if (runs !== root_done[d])
+      fail($sformatf(
+           "%s: domain %0d RUN_COUNT %0d, %0d DONE at the root", when, d, runs, root_done[d]));
+    if (aborts !== root_aborted[d] + root_parked[d])
+      fail($sformatf(
+           "%s: domain %0d ABORT_COUNT %0d, %0d ABORTED and %0d PARKED at the root",
+           when,
+           d,
+           aborts,
+           root_aborted[d],
+           root_parked[d]
+           ));
+    if (fails !== root_failed[d])
+      fail($sformatf(
+           "%s: domain %0d FAIL_COUNT %0d, %0d failing at the root", when, d, fails, root_failed[d]
+           ));
     host.check(dreg(d, REG_DSTATUS), 32'h0, '1, $sformatf("%s DSTATUS", when));
   end
+
+  // Check the global in-flight state
   big_check_vector(REG_ARRAY_INFLIGHT, '0, $sformatf("%s ARRAY_INFLIGHT", when));
   host.check(greg(REG_STATUS), 32'h0, '1, $sformatf("%s STATUS", when));
 endtask

@@ -672,13 +672,6 @@ endtask
 
 // Full build, seen from the root monitor
 
-// Write one bit per array to the four words of ARRAY_EN or ARRAY_DUE
-task automatic write_array_bits(logic [11:0] base, bit bits[NUM_ARRAYS]);
-  logic [31:0] words[4] = '{default: '0};
-  foreach (bits[k]) if (bits[k]) words[k/32][k%32] = 1'b1;
-  for (int j = 0; j < (NUM_ARRAYS + 31) / 32; j++) wr(greg(base + 12'(4 * j)), words[j]);
-endtask
-
 // Stop testing and wait for every terminal event
 task automatic full_drain(int unsigned limit = 40_000);
   longint unsigned start = cycle;
@@ -690,46 +683,6 @@ task automatic full_drain(int unsigned limit = 40_000);
          "%0d arrays still in flight %0d cycles after the disable", root_in_flight_count, limit));
   rd(greg(REG_STATUS), status);
   if (status[7:0] != 0) fail($sformatf("STATUS.IN_FLIGHT %0d after the drain", status[7:0]));
-endtask
-
-// Domain counters against the terminal events seen at the root
-task automatic full_check_counters();
-  logic [31:0] runs;
-  logic [31:0] aborts;
-  logic [31:0] fails;
-  longint unsigned starts = 0;
-  longint unsigned restores = 0;
-  longint unsigned terminals = 0;
-  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
-    starts += root_starts[k];
-    restores += root_restoring[k];
-    terminals += root_terminals[k];
-  end
-  $display("root: %0d STARTs, %0d RESTORINGs, %0d terminal events, %0d accepted back to back",
-           starts, restores, terminals, root_back_to_back);
-  if (starts + restores != terminals)
-    fail($sformatf(
-         "%0d terminal events for %0d STARTs and %0d RESTORINGs", terminals, starts, restores));
-  for (int d = 0; d < OBM_NUM_DOMAINS; d++) begin
-    rd(dreg(d, REG_RUN_COUNT), runs);
-    rd(dreg(d, REG_ABORT_COUNT), aborts);
-    rd(dreg(d, REG_FAIL_COUNT), fails);
-    $display(
-        "domain %0d: RUN_COUNT %0d ABORT_COUNT %0d FAIL_COUNT %0d, root DONE %0d ABORTED %0d PARKED %0d failing %0d",
-        d, runs, aborts, fails, root_done[d], root_aborted[d], root_parked[d], root_failed[d]);
-    if (runs != root_done[d] || aborts != root_aborted[d] + root_parked[d] || fails != root_failed[d])
-      fail($sformatf(
-           "domain %0d counters %0d %0d %0d, root DONE %0d ABORTED %0d PARKED %0d failing %0d",
-           d,
-           runs,
-           aborts,
-           fails,
-           root_done[d],
-           root_aborted[d],
-           root_parked[d],
-           root_failed[d]
-           ));
-  end
 endtask
 
 // Saturated demand on every array, shares against the weights and the scheduler model
@@ -799,7 +752,7 @@ task automatic full_saturated(int unsigned cap, longint unsigned window, real mo
   if (done_total * 100 < model_runs * 97 || done_total * 100 > model_runs * 103)
     fail($sformatf("%0d runs in the window, model %0d", done_total, model_runs));
   full_drain();
-  full_check_counters();
+  big_check_root($sformatf("%s after the drain", name));
 endtask
 
 // The one-array domain holds at most one slot, so at cap 16 its share can never pass 6.25%
@@ -814,7 +767,7 @@ endtask
 
 // Bist reset with 16 runs of the 256-word arrays dirty at cap 16
 task automatic full_restore();
-  bit long_arrays[NUM_ARRAYS];
+  logic [OBM_MAX_ARRAYS-1:0] long_arrays = '0;
   int unsigned long_count = 0;
   longint unsigned last_start = 0;
   longint unsigned start;
@@ -823,7 +776,7 @@ task automatic full_restore();
 
   $display("[%0t] bist reset with 16 dirty maps at cap 16, settle window %0d cycles", $time,
            SETTLE_CYCLES);
-  foreach (long_arrays[k]) begin
+  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
     long_arrays[k] = DEPTH[k] == 256;
     if (long_arrays[k]) long_count++;
   end
@@ -841,11 +794,11 @@ task automatic full_restore();
   end
   root_cap = 16;
   root_clear();
-  write_array_bits(REG_ARRAY_DUE, long_arrays);
+  big_write_vector(REG_ARRAY_DUE, long_arrays);
   wr(greg(REG_CTRL), ctrl_value(1, 16));
   start = cycle;
   while (root_in_flight_count < 16 && cycle - start < 5000) cycles(1);
-  foreach (long_arrays[k]) begin
+  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
     if (long_arrays[k] && !root_in_flight[k]) fail($sformatf("array %0d did not start", k));
     if (!long_arrays[k] && root_starts[k] != 0) fail($sformatf("array %0d started", k));
     if (root_since[k] > last_start) last_start = root_since[k];
@@ -853,7 +806,7 @@ task automatic full_restore();
 
   // Reset 700 cycles after the last START, in M1 scan2 of every run
   while (cycle < last_start + 700) cycles(1);
-  foreach (long_arrays[k]) begin
+  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
     int unsigned state;
     if (!long_arrays[k]) continue;
     state = obm_tb_pkg::run_map_state(DEPTH[k], 1'b0, longint'(cycle - root_since[k]), 32);
@@ -884,7 +837,7 @@ task automatic full_restore();
   do begin
     cycles(8);
     ended = 0;
-    foreach (long_arrays[k]) if (root_restore_evt[k].kind != EVT_RESTORING) ended++;
+    foreach (root_restore_evt[k]) if (root_restore_evt[k].kind != EVT_RESTORING) ended++;
   end while (ended < 16 && cycle - start < 20_000);
   cycles(10_000);
   foreach (root_restoring[k]) restores += root_restoring[k];
@@ -892,7 +845,7 @@ task automatic full_restore();
       "[%0t] %0d RESTORINGs, %0d restores ended, first START %0d cycles after release, at most %0d in flight",
       $time, restores, ended, root_first_start, root_max_in_flight);
   if (restores != 16) fail($sformatf("%0d RESTORING events, 16 expected", restores));
-  foreach (long_arrays[k]) begin
+  for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
     obm_evt_t evt = root_restore_evt[k];
     if (long_arrays[k] && root_restoring[k] != 1)
       fail($sformatf("array %0d sent %0d RESTORINGs", k, root_restoring[k]));
@@ -907,7 +860,7 @@ task automatic full_restore();
   if (root_first_start < longint'(SETTLE_CYCLES))
     fail($sformatf("first START %0d cycles after release", root_first_start));
   full_drain();
-  full_check_counters();
+  big_check_root("restore after the drain");
 endtask
 
 task automatic test_full_restore();
