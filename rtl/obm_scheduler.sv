@@ -362,7 +362,11 @@ module obm_scheduler
       dec_array_q  <= '0;
       last_array_q <= '0;
     end else begin
-      if (blank_q != '0) begin
+      // Hold the next decision while an array leaving flight reaches the minimum trees.
+      // A domain whose last array just ended would otherwise lose that decision.
+      if (terminal_count) begin
+        blank_q <= 3'(BLANK_CYCLES);
+      end else if (blank_q != '0) begin
         blank_q <= blank_q - 1'b1;
       end
       unique case (dec_state_q)
