@@ -565,6 +565,7 @@ module obm_top_tb #(
   end
 
   `include "obm_top_tests.svh"
+  `include "obm_top_domains.svh"
 
   // Test selection
   initial begin

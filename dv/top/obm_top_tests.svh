@@ -966,6 +966,7 @@
     if (all || has_word(list, "each_reset")) test_each_mission_reset();
     if (all || has_word(list, "review")) test_review();
     if (has_word(list, "detect")) test_detect();
+    run_domain_tests(list);
   endtask
 
   function automatic bit has_word(string list, string word);
