@@ -253,7 +253,10 @@ A decision moves through DEC_IDLE, DEC_PICK and DEC_ISSUE. DEC_PICK chooses the
 first available array above the domain's pointer, or the first of the domain.
 DEC_ISSUE checks every condition again and fires only when no ABORT or CONFIG
 is waiting and no RESTORING arrives in that cycle. After each decision five
-blank cycles let the minimum trees see the new state. The command register
+blank cycles let the minimum trees see the new state. A terminal event starts the
+same five blank cycles, because the freed slot would otherwise start a decision
+before the trees see that the array's domain is eligible again. A domain whose only
+array had just ended would then lose every such decision. The command register
 sends ABORT first (lowest array of the abort set, which fills on a falling
 enable of an in-flight array), then CONFIG, then START.
 
