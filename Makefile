@@ -118,18 +118,21 @@ coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS))
 	  --cover dv/coverage/obm_cover.sv --target 90 $(COVERAGE_TESTS)
 
 # Start the longest chains of build and run first, so that make -j2 ends on short jobs.
-# Make visits a run in the same pass as its build and starts it only on a later pass,
-# after every job of the first pass. So the builds of the longest runs go first, one per
-# job slot, and .WAIT holds the rest of the tests until they are built.
+# Make starts a run only on a later pass over the goals than the pass that started its
+# build, so the runs of the 128-array binary, the longest of all, go through a make of
+# their own that starts them as soon as that binary is built. It shares the job slots.
 LONG_TESTS    := sys128_fair% sys128% sys_fair% sched top_detect sys_mission sys_progress \
                  top_mission tile_d4096_w144 sys_%
-FIRST_BUILDS  := sys128 sys128_r2 sys128_r8 sys_fair_w8 sys_regs sys_progress top_detect \
-                 top_mission
 uniq          = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 ORDERED_TESTS := $(call uniq,$(foreach pattern,$(LONG_TESTS) %,$(filter $(pattern),$(TESTS))))
+FULL_TESTS    := $(foreach name,$(ORDERED_TESTS),\
+                   $(if $(filter $(BUILD)/sys128/%,$(TEST_BINARY_$(name))),$(name)))
 
-test: tools-check $(foreach name,$(wordlist 1,$(JOBS),$(FIRST_BUILDS)),$(TEST_BINARY_$(name))) \
-      .WAIT $(addprefix test-,$(ORDERED_TESTS))
+.PHONY: test-full
+test-full:
+	+@$(MAKE) --no-print-directory $(addprefix test-,$(FULL_TESTS))
+
+test: tools-check test-full $(addprefix test-,$(filter-out $(FULL_TESTS),$(ORDERED_TESTS)))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
 	@echo "all tests passed: $(TESTS)"
 
