@@ -321,6 +321,12 @@ short after global routing. Before placement the resets are not timed, because
 their nets are buffered only at placement (syn/report_timing.tcl sets a false
 path from them for that report alone).
 
+The layout flow (syn/config_pnr.mk) repairs hold to a margin of 25 ps rather than
+to zero. Hold is repaired after clock-tree synthesis and after global routing,
+on estimated parasitics, and a routed run still missed hold by 12 ps at the fast
+corner on register-to-macro write-data paths, which no later step repairs. The
+margin covers that shift.
+
 Deep arrays are built from banks of fakeram7 macros. The mapping gates the
 chip enable, the write enable and the word address per bank, so no mission
 input drives one net to every macro of an array. A macro ignores its write
