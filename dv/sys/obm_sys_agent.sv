@@ -8,10 +8,13 @@ module obm_sys_agent
     parameter int unsigned WIDTH = 8
 ) (
     input  logic                                 clk,
+    input  longint unsigned                      now,
     input  int unsigned                          index,
     input  logic                                 mission_rst_n,
     input  obm_sys_traffic_t                     traffic,
     input  logic                                 stats_clear,
+    input  obm_sys_access_t                      directed_access,
+    input  int unsigned                          directed_count,
     output logic                                 req,
     output logic                                 we,
     output logic             [   OBM_ADDR_W-1:0] addr,
@@ -34,14 +37,18 @@ module obm_sys_agent
   logic [OBM_MAX_WIDTH-1:0] memory[DEPTH];
   bit known[DEPTH];
 
-  // Arrival times of requests not yet accepted
+  // Arrival times of requests not yet accepted, and which of them the testbench queued
   longint unsigned arrival[$];
+  bit fixed[$];
+  obm_sys_access_t directed[$];
+  int unsigned directed_taken;
   longint unsigned cycle;
   int unsigned burst_left;
   bit pending_read;
   logic [OBM_ADDR_W-1:0] pending_addr;
   bit head_drawn;
   bit reset_seen;
+  bit asleep;
   longint unsigned waited;
 
   // Figures read by the testbench
@@ -86,12 +93,13 @@ module obm_sys_agent
   endfunction
 
   initial begin
-    cycle = 0;
     errors = 0;
     burst_left = 0;
     pending_read = 0;
     head_drawn = 0;
     reset_seen = 0;
+    asleep = 0;
+    directed_taken = 0;
     clear_stats();
     foreach (known[a]) known[a] = 0;
     req = 1'b0;
@@ -103,6 +111,13 @@ module obm_sys_agent
   // Draw the operation of the request at the head of the queue
   task automatic draw_head();
     logic [OBM_ADDR_W-1:0] next_addr;
+    if (fixed[0]) begin
+      we <= directed[0].we;
+      addr <= directed[0].addr;
+      wdata <= directed[0].data & DATA_MASK;
+      head_drawn = 1;
+      return;
+    end
     next_addr = chance(traffic.hot_rate) ? traffic.hot_addr : OBM_ADDR_W'($urandom % DEPTH);
     if (next_addr >= DEPTH) next_addr = OBM_ADDR_W'(DEPTH - 1);
     we <= chance(traffic.write_rate);
@@ -111,18 +126,60 @@ module obm_sys_agent
     head_drawn = 1;
   endtask
 
+  function automatic void arrive();
+    arrival.push_back(cycle);
+    fixed.push_back(1'b0);
+  endfunction
+
+  // Queue an access of the testbench behind those already waiting
+  function automatic void take_directed();
+    if (directed_count - directed_taken > 1)
+      error($sformatf("%0d accesses queued in one cycle", directed_count - directed_taken));
+    directed.push_back(directed_access);
+    arrival.push_back(cycle);
+    fixed.push_back(1'b1);
+    directed_taken = directed_count;
+  endfunction
+
+  // Check only rvalid of an idle master. The long tests of the 128-array build keep most
+  // masters idle, and their full steps took a twelfth of the run time.
   always @(posedge clk) begin
-    cycle++;
+    if (asleep && mission_rst_n && !stats_clear && traffic.mode == TRAFFIC_OFF &&
+        directed_count == directed_taken) begin
+      if (rvalid !== 1'b0) error($sformatf("rvalid %b, 0 expected", rvalid));
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    // The testbench counts rising edges with a nonblocking assignment
+    cycle = now + 1;
     if (stats_clear) clear_stats();
 
     if (!mission_rst_n) begin
       // Contents are undefined after a mission reset
       if (!reset_seen) foreach (known[a]) known[a] = 0;
-      reset_seen = 1;
-      arrival.delete();
+      reset_seen   = 1;
       pending_read = 0;
       head_drawn   = 0;
-      req <= 1'b0;
+
+      // Drop the random requests but present the testbench's accesses, so that one queued
+      // during the reset is on the bus in the first cycle after release
+      arrival.delete();
+      fixed.delete();
+      foreach (directed[i]) begin
+        arrival.push_back(cycle);
+        fixed.push_back(1'b1);
+      end
+      if (directed_count != directed_taken) take_directed();
+      asleep = 0;
+      if (arrival.size() != 0) begin
+        draw_head();
+        req <= 1'b1;
+      end else begin
+        req <= 1'b0;
+      end
     end else begin
       reset_seen = 0;
 
@@ -154,6 +211,7 @@ module obm_sys_agent
       end
       if (req && ready === 1'b1) begin
         waited = cycle - 1 - arrival.pop_front();
+        if (fixed.pop_front()) void'(directed.pop_front());
         accepted++;
         if (waited > max_wait) max_wait = waited;
         wait_histogram[waited>3?3 : waited]++;
@@ -165,23 +223,26 @@ module obm_sys_agent
           pending_addr = addr;
         end
         head_drawn = 0;
-      end else if (req && traffic.mode == TRAFFIC_DROP) begin
+      end else if (req && traffic.mode == TRAFFIC_DROP && !fixed[0]) begin
         // A dropped request is withdrawn and counts from its next presentation
         void'(arrival.pop_front());
+        void'(fixed.pop_front());
         head_drawn = 0;
       end
 
-      // New arrivals in this cycle
+      // New arrivals in this cycle. The guards of chance() are nested ifs, because inside a
+      // task Verilator calls a function on the right of && even when the left side is false,
+      // which would draw extra random numbers and change the traffic.
+      if (directed_count != directed_taken) take_directed();
       case (traffic.mode)
-        TRAFFIC_HOLD, TRAFFIC_DROP:
-        if (arrival.size() == 0 && chance(traffic.load)) arrival.push_back(cycle);
-        TRAFFIC_QUEUE: if (chance(traffic.load)) arrival.push_back(cycle);
-        TRAFFIC_SATURATED: if (arrival.size() == 0) arrival.push_back(cycle);
+        TRAFFIC_HOLD, TRAFFIC_DROP: if (arrival.size() == 0) if (chance(traffic.load)) arrive();
+        TRAFFIC_QUEUE: if (chance(traffic.load)) arrive();
+        TRAFFIC_SATURATED: if (arrival.size() == 0) arrive();
         TRAFFIC_BURST: begin
-          if (burst_left == 0 && chance(traffic.load))
-            burst_left = 1 + $urandom % traffic.burst_max;
+          if (burst_left == 0)
+            if (chance(traffic.load)) burst_left = 1 + $urandom % traffic.burst_max;
           if (burst_left != 0) begin
-            arrival.push_back(cycle);
+            arrive();
             burst_left--;
           end
         end
@@ -195,7 +256,8 @@ module obm_sys_agent
       end else begin
         req <= 1'b0;
       end
+      asleep = arrival.size() == 0 && !pending_read && traffic.mode == TRAFFIC_OFF;
     end
-  end
+  endtask
 
 endmodule

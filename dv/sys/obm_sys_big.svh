@@ -20,10 +20,6 @@ always @(posedge clk) begin
     end
 end
 
-// Values of an access driven past the master
-logic [OBM_ADDR_W-1:0] big_force_addr;
-logic [MAX_W-1:0] big_force_data;
-
 // Vector helpers
 function automatic big_vector_t big_all();
   big_vector_t bits = '0;
@@ -669,27 +665,8 @@ task automatic big_status();
   big_check_memory("end of the status test");
 endtask
 
-// Drive one access of array K on the mission bus. The master cannot do it in the first cycle
-// after a mission reset, because it leaves reset together with the port.
-`define BIG_FORCE_ACCESS(K, WE) \
-  begin \
-    force m_req[K] = 1'b1; \
-    force m_we[K] = WE; \
-    force m_addr[(K)*OBM_ADDR_W+:OBM_ADDR_W] = big_force_addr; \
-    force m_wdata[(K)*MAX_W+:MAX_W] = big_force_data; \
-  end
-
-`define BIG_RELEASE_ACCESS(K) \
-  begin \
-    release m_req[K]; \
-    release m_we[K]; \
-    release m_addr[(K)*OBM_ADDR_W+:OBM_ADDR_W]; \
-    release m_wdata[(K)*MAX_W+:MAX_W]; \
-  end
-
 localparam int unsigned BIG_RESET_TARGETS = 2;
-// Targets wrap on the smaller builds, which include this file but never run its tests, so
-// that the forced selects stay inside the bus
+// Targets wrap on the smaller builds, which include this file but never run its tests
 localparam int unsigned BIG_RESET_TARGET[BIG_RESET_TARGETS] = '{8 % NUM_ARRAYS, 124 % NUM_ARRAYS};
 
 // Mission reset of one array in mid-run with a dirty map, a write in the first cycle after it
@@ -742,6 +719,10 @@ task automatic big_mission_reset_one(int unsigned target_index);
   writes = obm_tb_pkg::rams[k].writes;
   @(negedge clk);
   traffic[k] = TRAFFIC_NONE;
+
+  // Queue a write, which the master presents from the next reset cycle on
+  value = ~big_truth[k][address] & obm_tb_pkg::rams[k].mask;
+  mission_access(k, 1'b1, address, OBM_MAX_WIDTH'(value));
   for (int i = 0; i < 4; i++) begin
     #(HALF_PERIOD - 1);
     if (m_ready[k] !== 1'b0)
@@ -752,16 +733,12 @@ task automatic big_mission_reset_one(int unsigned target_index);
   end
   if (obm_tb_pkg::rams[k].writes != writes) fail("RAM written during the mission reset");
 
-  // Present a write in the first cycle after release, accepted in the second
-  value = ~big_truth[k][address] & obm_tb_pkg::rams[k].mask;
-  big_force_addr = OBM_ADDR_W'(address);
-  big_force_data = MAX_W'(value);
+  // Check that the write is on the bus in the first cycle after release, accepted in the second
   mission_rst_n[k] = 1'b1;
-  case (target_index)
-    0: `BIG_FORCE_ACCESS(BIG_RESET_TARGET[0], 1'b1)
-    default: `BIG_FORCE_ACCESS(BIG_RESET_TARGET[1], 1'b1)
-  endcase
   #(HALF_PERIOD - 1);
+  if (m_req[k] !== 1'b1 || m_we[k] !== 1'b1 ||
+      m_addr[k*OBM_ADDR_W+:OBM_ADDR_W] !== OBM_ADDR_W'(address))
+    fail($sformatf("no write to word %0d on the bus in the first cycle after reset", address));
   if (m_ready[k] !== 1'b0)
     fail($sformatf("m_ready_o[%0d] %b in the first cycle after reset", k, m_ready[k]));
   @(negedge clk);
@@ -769,10 +746,6 @@ task automatic big_mission_reset_one(int unsigned target_index);
   if (m_ready[k] !== 1'b1)
     fail($sformatf("m_ready_o[%0d] %b in the second cycle after reset", k, m_ready[k]));
   @(negedge clk);
-  case (target_index)
-    0: `BIG_RELEASE_ACCESS(BIG_RESET_TARGET[0])
-    default: `BIG_RELEASE_ACCESS(BIG_RESET_TARGET[1])
-  endcase
   if (obm_tb_pkg::rams[k].writes != writes + 1)
     fail($sformatf(
          "%0d RAM writes around the release, only the mission write expected",

@@ -32,6 +32,13 @@ package obm_sys_pkg;
       burst_max: '0
   };
 
+  // One access queued by the testbench on a mission master
+  typedef struct packed {
+    logic                     we;
+    logic [OBM_ADDR_W-1:0]    addr;
+    logic [OBM_MAX_WIDTH-1:0] data;
+  } obm_sys_access_t;
+
   // Builds of the system testbench
   localparam int unsigned BUILD_MAIN = 0;
   localparam int unsigned BUILD_PROGRESS = 1;

@@ -44,6 +44,8 @@ module obm_sys_tb
   logic             [     NUM_ARRAYS*MAX_W-1:0] m_rdata;
   logic             [           NUM_ARRAYS-1:0] m_rvalid;
   obm_sys_traffic_t                             traffic       [NUM_ARRAYS];
+  obm_sys_access_t                              directed      [NUM_ARRAYS];
+  int unsigned                                  directed_count[NUM_ARRAYS];
   logic                                         stats_clear;
 
   // Figures of each master
@@ -101,25 +103,28 @@ module obm_sys_tb
         .DEPTH(DEPTH[k]),
         .WIDTH(WIDTH[k])
     ) u_agent (
-        .clk           (clk),
-        .index         (k),
-        .mission_rst_n (mission_rst_n[k]),
-        .traffic       (traffic[k]),
-        .stats_clear   (stats_clear),
-        .req           (m_req[k]),
-        .we            (m_we[k]),
-        .addr          (m_addr[k*OBM_ADDR_W+:OBM_ADDR_W]),
-        .wdata         (wdata_full),
-        .ready         (m_ready[k]),
-        .rdata         (rdata_full),
-        .rvalid        (m_rvalid[k]),
-        .error_count   (agent_errors[k]),
-        .accepted_count(agent_accepted[k]),
-        .read_count    (agent_reads[k]),
-        .worst_wait    (agent_worst[k]),
-        .waited_once   (agent_waited[k]),
-        .stall_count   (agent_stalls[k]),
-        .busy_count    (agent_busy[k])
+        .clk            (clk),
+        .now            (cycle),
+        .index          (k),
+        .mission_rst_n  (mission_rst_n[k]),
+        .traffic        (traffic[k]),
+        .stats_clear    (stats_clear),
+        .directed_access(directed[k]),
+        .directed_count (directed_count[k]),
+        .req            (m_req[k]),
+        .we             (m_we[k]),
+        .addr           (m_addr[k*OBM_ADDR_W+:OBM_ADDR_W]),
+        .wdata          (wdata_full),
+        .ready          (m_ready[k]),
+        .rdata          (rdata_full),
+        .rvalid         (m_rvalid[k]),
+        .error_count    (agent_errors[k]),
+        .accepted_count (agent_accepted[k]),
+        .read_count     (agent_reads[k]),
+        .worst_wait     (agent_worst[k]),
+        .waited_once    (agent_waited[k]),
+        .stall_count    (agent_stalls[k]),
+        .busy_count     (agent_busy[k])
     );
   end
 
@@ -157,6 +162,15 @@ module obm_sys_tb
     cycles(length);
     mission_rst_n[k] = 1'b1;
   endtask
+
+  // Queue one access on the master of array k, which takes it at the next rising edge. An
+  // access queued during the master's mission reset is on the bus in the first cycle after
+  // release. Queue at most one access per array and cycle.
+  function automatic void mission_access(int unsigned k, bit we, int unsigned address,
+                                         logic [OBM_MAX_WIDTH-1:0] data = '0);
+    directed[k] = '{we: we, addr: OBM_ADDR_W'(address), data: data};
+    directed_count[k]++;
+  endfunction
 
   // Register shortcuts
   task automatic rd(logic [15:0] addr, output logic [31:0] data);
@@ -321,7 +335,11 @@ module obm_sys_tb
     stats_clear = 1'b0;
     bist_rst_n = 1'b0;
     mission_rst_n = '0;
-    for (int unsigned k = 0; k < NUM_ARRAYS; k++) traffic[k] = TRAFFIC_NONE;
+    for (int unsigned k = 0; k < NUM_ARRAYS; k++) begin
+      traffic[k] = TRAFFIC_NONE;
+      directed[k] = '0;
+      directed_count[k] = 0;
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 10_000_000;

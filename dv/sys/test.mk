@@ -23,8 +23,10 @@ $(eval $(call obm_test,sys_fair_w8,obm_sys_tb,$(SYS_FILES) -GBUILD=0,$(SYS_RUN) 
 $(eval $(call obm_run,sys_fair_mix1,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix1 +watchdog=2200000))
 $(eval $(call obm_run,sys_fair_mix2,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
 
-# Full build of 128 arrays, radix 4, and its further tests
-$(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
+# Full build of 128 arrays, radix 4, and its further tests. Its per-cycle code is compiled
+# at -O2, which costs about eight CPU minutes of build and saves more on the two runs of
+# 2,000,000 cycles.
+$(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
 
 # $(1) name, $(2) run arguments
 define obm_sys128_run
