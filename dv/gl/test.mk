@@ -4,7 +4,10 @@ GL_WORK_HOME ?= build/syn
 GL_RESULTS   := $(GL_WORK_HOME)/results/asap7/osier_pnr/base
 GL_BUILD     := $(BUILD)/gl
 GL_STDCELL   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_CELLS      = $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v
+GL_SEQ_SRC    = $(wildcard $(GL_STDCELL)/*SEQ_RVT*.v)
+GL_SEQ        = $(GL_BUILD)/cells/$(notdir $(GL_SEQ_SRC))
+GL_CELLS      = $(filter-out $(GL_SEQ_SRC),$(wildcard $(GL_STDCELL)/*RVT*.v)) $(GL_SEQ) \
+                $(GL_STDCELL)/empty.v
 GL_FAKERAM   := syn/asap7/obm_fakeram7_model.sv $(sort $(wildcard syn/asap7/fakeram7_*.sv))
 IVERILOG     ?= iverilog
 VVP          ?= vvp
@@ -36,6 +39,16 @@ gl-netlist: gl-cells
 	@[ -f "$(NETLIST)" ] || { echo "gl: netlist $(NETLIST) not found"; exit 1; }
 	@echo "gl: netlist $(NETLIST) ($(GL_KIND))"
 
+# Give every flop output a 10 ps delay in a copy of the flop models made at build time. The
+# simulators drop the models' specify blocks, so a flop that feeds a flop directly would
+# otherwise race with it and take the new value in the same clock edge.
+$(GL_SEQ): $(GL_SEQ_SRC) | gl-cells
+	@mkdir -p $(@D)
+	@[ -n "$(GL_SEQ_SRC)" ] || { echo "gl: no ASAP7 flop models in $(GL_STDCELL)"; exit 1; }
+	@sed -E 's/^([[:space:]]*)buf \((QN?), /\1buf #0.01 (\2, /' $< > $@
+	@[ "$$(grep -c 'buf #0.01 (QN\?,' $@)" = "$$(grep -c 'buf (QN\?,' $<)" ] || \
+	  { echo "gl: flop outputs of $< not all delayed"; exit 1; }
+
 # Rebuild when the netlist path changes, for example when the routed one appears
 $(GL_BUILD)/netlist.txt: gl-netlist
 	@mkdir -p $(@D)
@@ -59,7 +72,8 @@ $(GL_BUILD)/rtl/Vobm_gl_tb: $(shell cat $(RTL_F) 2>/dev/null) $(GL_TB_DEPS) syn/
 	  -f $(RTL_F) -f $(CHK_F) -f syn/obm_ram_asap7.f syn/obm_synth_top.sv $(GL_TB_FILES) \
 	  -o Vobm_gl_tb > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-$(GL_BUILD)/net/Vobm_gl_tb: $(GL_BUILD)/netlist.txt $(NETLIST) $(GL_TB_DEPS) rtl/obm_pkg.sv | gl-cells
+$(GL_BUILD)/net/Vobm_gl_tb: $(GL_BUILD)/netlist.txt $(NETLIST) $(GL_TB_DEPS) rtl/obm_pkg.sv \
+                            $(GL_SEQ) | gl-cells
 	@mkdir -p $(@D)
 	@echo "gl-test: build on $(NETLIST)"
 	@$(VERILATOR) $(GL_VL_FLAGS) --Mdir $(@D) --top-module obm_gl_tb rtl/obm_pkg.sv \
@@ -81,7 +95,7 @@ gl-test-net: gl-netlist $(GL_BUILD)/net/Vobm_gl_tb
 
 # Reset from X in Icarus Verilog
 $(GL_BUILD)/reset/obm_gl_reset.vvp: $(GL_BUILD)/netlist.txt $(NETLIST) dv/gl/obm_gl_reset_tb.sv \
-                                    $(GL_FAKERAM) | gl-cells
+                                    $(GL_FAKERAM) $(GL_SEQ) | gl-cells
 	@mkdir -p $(@D)
 	@echo "gl-reset: build on $(NETLIST)"
 	@$(IVERILOG) -g2012 -o $@ -s obm_gl_reset_tb dv/gl/obm_gl_reset_tb.sv $(NETLIST) $(GL_CELLS) \
