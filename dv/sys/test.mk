@@ -24,8 +24,9 @@ $(eval $(call obm_run,sys_fair_mix1,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) 
 $(eval $(call obm_run,sys_fair_mix2,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
 
 # Full build of 128 arrays, radix 4, and its further tests. Its per-cycle code is compiled
-# at -O2, which costs about eight CPU minutes of build and saves more on the two runs of
-# 2,000,000 cycles.
+# at -O2, which ran a 100,000-cycle window about a fifth faster side by side and costs about
+# eight more CPU minutes of build. In a full run on 2 cores each 2,000,000-cycle run took
+# 1,370 s, against about 1,430 s at -O1.
 $(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
 
 # $(1) name, $(2) run arguments
