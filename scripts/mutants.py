@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 TIMEOUT = 3600
+PROOF_PREFIXES = ("eqy:", "proof:")
 NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that is applied to a copy of\n"
         "# the tree, never to the product, and must be caught by the test named in its row.\n")
 
@@ -134,7 +135,7 @@ def run_one(row, build, build_jobs):
 
 
 def apply_and_test(row, build, build_jobs):
-    if row["waiver"].startswith("eqy:"):
+    if row["waiver"].startswith(PROOF_PREFIXES):
         proof = argparse.Namespace(id=row["id"], build=build)
         return row, "equivalent" if equiv(proof) == 0 else "not proved"
     work = os.path.join(build, row["id"])
@@ -157,7 +158,9 @@ def apply_and_test(row, build, build_jobs):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    command = ["make", "-s", "BUILD=build", f"JOBS={build_jobs}", f"test-{row['test']}"]
+    # Stop the test at its first error, since one is enough to catch the mutant
+    command = ["make", "-s", "BUILD=build", f"JOBS={build_jobs}", "RUN_FLAGS=+stop_on_error",
+               f"test-{row['test']}"]
     process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                                stderr=subprocess.PIPE, text=True, env=make_env(work),
                                start_new_session=True)
@@ -216,7 +219,8 @@ def report(args):
     killed = [row for row, outcome in outcomes if outcome == "killed"]
     proved = [row for row, outcome in outcomes if outcome == "equivalent"]
     waived = [row for row, outcome in outcomes
-              if outcome == "survived" and row["waiver"] and not row["waiver"].startswith("eqy:")]
+              if outcome == "survived" and row["waiver"]
+              and not row["waiver"].startswith(PROOF_PREFIXES)]
     failed = [(row, outcome) for row, outcome in outcomes
               if row not in killed + proved + waived]
     print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
@@ -234,28 +238,55 @@ def report(args):
     return 1 if failed else 0
 
 
+def proof_command(row_id, work):
+    """Return the command for the proof script of a row, by its suffix."""
+    folder = os.path.join(ROOT, "dv", "mutants", "equiv")
+    log = os.path.join(work, "proof.log")
+    kinds = [
+        (".eqy", lambda path: ["eqy", "-f", path, "-d", "eqy"]),
+        (".ys", lambda path: ["yosys", "-q", "-l", log, "-s", path]),
+        (".tcl", lambda path: ["yosys", "-q", "-l", log, "-c", path]),
+    ]
+    found = [(suffix, command) for suffix, command in kinds
+             if os.path.exists(os.path.join(folder, row_id + suffix))]
+    if len(found) != 1:
+        return None
+    suffix, command = found[0]
+    return command(os.path.join(folder, row_id + suffix))
+
+
 def equiv(args):
-    """Prove a surviving mutant equivalent with eqy, from dv/mutants/equiv/<id>.eqy."""
+    """Prove a surviving mutant equivalent from dv/mutants/equiv/<id>.eqy, .ys or .tcl."""
     row = next(row for row in read_table() if row["id"] == args.id)
-    script = os.path.join(ROOT, "dv", "mutants", "equiv", f"{row['id']}.eqy")
     work = os.path.abspath(os.path.join(args.build, "equiv", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "mutant"))
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    command = proof_command(row["id"], work)
+    if command is None:
+        print(f"equiv {row['id']}: no single proof script in dv/mutants/equiv")
+        print(f"equiv {row['id']}: not proved")
+        return 1
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
+    if index >= len(lines) or lines[index].strip() != row["old"]:
         print(f"equiv {row['id']}: line gone")
         return 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(os.path.join(work, "mutant", os.path.basename(row["file"])), "w") as handle:
         handle.writelines(lines)
-    print(f"equiv {row['id']}: eqy on {row['file']}:{row['line']}", flush=True)
-    result = subprocess.run(["eqy", "-f", script, "-d", "eqy"], cwd=work)
-    print(f"equiv {row['id']}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
-    return result.returncode
+    print(f"equiv {row['id']}: {command[0]} on {row['file']}:{row['line']}", flush=True)
+
+    # A proof that runs out of time is not proved
+    try:
+        returncode = subprocess.run(command, cwd=work, timeout=TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        print(f"equiv {row['id']}: timed out after {TIMEOUT} s")
+        returncode = 1
+    print(f"equiv {row['id']}: {'proved equivalent' if returncode == 0 else 'not proved'}")
+    return returncode
 
 
 def renumber(args):
