@@ -28,6 +28,7 @@ module obm_sram_1rw #(
     if (ce_i && int'(addr_i) >= int'(DEPTH)) begin
       $display("TEST FAILED: RAM %0d access at %0d past depth %0d", index, addr_i, DEPTH);
       obm_tb_pkg::ram_errors++;
+      obm_tb_pkg::stop_at_error();
     end else if (ce_i && we_i) begin
       obm_tb_pkg::rams[index].write(int'(addr_i), obm_tb_pkg::word_t'(wdata_i));
     end else if (ce_i) begin

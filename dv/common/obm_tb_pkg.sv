@@ -264,6 +264,18 @@ package obm_tb_pkg;
     endfunction
   endclass
 
+  // Stop switch, -1 until +stop_on_error is first looked up
+  int stop_on_error = -1;
+
+  // End the run at an error under +stop_on_error. The failure line is printed first, so the
+  // log ends in the bench's own TEST FAILED line, and an empty one means it is already out.
+  function automatic void stop_at_error(string failure = "");
+    if (stop_on_error < 0) stop_on_error = $test$plusargs("stop_on_error") ? 1 : 0;
+    if (stop_on_error == 0) return;
+    if (failure != "") $display("%s", failure);
+    $fatal(1, "stopped at the first error (+stop_on_error)");
+  endfunction
+
   // Table of RAM instances by array index
   ram_state rams[int];
   int ram_errors = 0;
@@ -295,6 +307,7 @@ package obm_tb_pkg;
       $display("TEST FAILED: RAM index %0d registered twice (%s, %s)", index, rams[index].path,
                path);
       ram_errors++;
+      stop_at_error();
       index = rams.num() + 1000;
     end
     rams[index] = new(index, depth, width);

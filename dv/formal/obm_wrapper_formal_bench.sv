@@ -301,6 +301,7 @@ module obm_wrapper_formal_bench
   function automatic void fail(string reason);
     $display("[%s] ERROR: %s", NAME, reason);
     failed = 1'b1;
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: bench %s stopped at its first error", NAME));
   endfunction
 
 endmodule

@@ -92,6 +92,8 @@ module obm_ram_bench #(
             $display("ERROR %s: read of %0d returned %h, expected %h", name, read_address, rdata,
                      reference[read_address]);
           end
+          obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: ram, %s stopped at cycle %0d", name,
+                                              cycle));
         end
       end
 
@@ -112,6 +114,7 @@ module obm_ram_bench #(
     if (reads_checked < CYCLES / 10) begin
       errors++;
       $display("ERROR %s: only %0d reads checked", name, reads_checked);
+      obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: ram, %s stopped", name));
     end
     done = 1'b1;
   end

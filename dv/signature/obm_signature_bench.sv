@@ -61,6 +61,8 @@ module obm_signature_bench
   function automatic void error(string message);
     errors++;
     if (errors <= 10) $display("ERROR %s: %s", name, message);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: signature, %s stopped at its first error",
+                                        name));
   endfunction
 
   // Drive one cycle and check the unit against the model

@@ -135,6 +135,7 @@ module obm_sys_tb
   function automatic void fail(string text);
     failures++;
     $display("[%0t] CHECK FAILED: %s", $time, text);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %s, stopped at cycle %0d", test_name, cycle));
   endfunction
 
   function automatic void figure(string name, string value, string target, bit met);

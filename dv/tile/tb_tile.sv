@@ -142,6 +142,7 @@ module tb_tile
   task automatic fail(string msg);
     errors++;
     $display("[%0d] ERROR: %s", cycle, msg);
+    stop_at_error($sformatf("TEST FAILED: %0d errors, stopped at cycle %0d", errors, cycle));
   endtask
 
   // Take the test operation of the last cycle from the RAM model. The port carries one

@@ -11,6 +11,7 @@ module obm_model_tb;
     if (!ok) begin
       errors++;
       if (errors <= 20) $display("ERROR: %s", msg);
+      stop_at_error($sformatf("TEST FAILED: %0d errors", errors));
     end
   endfunction
 

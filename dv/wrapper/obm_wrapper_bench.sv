@@ -190,6 +190,7 @@ module obm_wrapper_bench
   function automatic void error(string msg);
     errors++;
     if (errors <= 20) $display("[%s] ERROR cycle %0d: %s", NAME, now, msg);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: bench %s stopped at cycle %0d", NAME, now));
   endfunction
 
   // True contents, polarity map and outstanding fetch, as specified
