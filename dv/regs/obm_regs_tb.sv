@@ -62,6 +62,12 @@ module obm_regs_tb
   function automatic void fail(string text);
     errors++;
     $display("[%0t] ERROR: %s", $time, text);
+
+    // Stop at once under +stop_on_error, read here because obm_tb_pkg is not built in
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "stopped at the first error (+stop_on_error)");
+    end
   endfunction
 
   function automatic logic [15:0] dom_reg(int unsigned d, logic [11:0] offset);
@@ -207,9 +213,11 @@ module obm_regs_tb
 
   // Watch the links. A write acts in its completion cycle and an event one cycle after it is
   // accepted, and in one cycle the write acts first.
-  bit              pending_valid = 0;
-  obm_evt_t        pending_evt;
-  logic     [31:0] pending_stamp;
+  bit                     pending_valid = 0;
+  obm_evt_t               pending_evt;
+  logic            [31:0] pending_stamp;
+  longint unsigned        clear_cycle = 0;
+  longint unsigned        event_cycle = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -217,9 +225,16 @@ module obm_regs_tb
       stamp_count <= 0;
       pending_valid = 0;
     end else begin
-      if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.pprot[0])
+      if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.pprot[0]) begin
         model_write(apb.paddr, apb.pwdata, apb.pstrb);
-      if (pending_valid) model_event(pending_evt, pending_stamp);
+        if (apb.paddr[15:12] != 0 && apb.pstrb != 0 &&
+            apb.paddr[11:0] inside {REG_RUN_COUNT, REG_ABORT_COUNT, REG_FAIL_COUNT})
+          clear_cycle = cycle;
+      end
+      if (pending_valid) begin
+        model_event(pending_evt, pending_stamp);
+        event_cycle = cycle;
+      end
       pending_valid = evt.valid && evt.ready;
       pending_evt   = evt.evt;
       pending_stamp = stamp_count;
@@ -295,6 +310,29 @@ module obm_regs_tb
     start_array(e.array);
     send(e);
     wait_cycles(2);
+  endtask
+
+  // Preload counters below their top. The flop is written directly at a falling edge,
+  // because Verilator 5.052 accepts this hierarchical deposit cleanly, while a force and
+  // release of an always_ff variable draws a MULTIDRIVEN warning.
+  task automatic preload_count(int unsigned d, obm_count_e c, logic [31:0] value);
+    @(negedge clk);
+    if (d == 7 && c == COUNT_RUN) dut.u_results.g_domain[7].g_count[COUNT_RUN].count_q = value;
+    else if (d == 2 && c == COUNT_ABORT)
+      dut.u_results.g_domain[2].g_count[COUNT_ABORT].count_q = value;
+    else if (d == 1 && c == COUNT_FAIL)
+      dut.u_results.g_domain[1].g_count[COUNT_FAIL].count_q = value;
+    else begin
+      fail($sformatf("no preload for counter %0d of domain %0d", c, d));
+      return;
+    end
+    model_count[d][c] = value;
+  endtask
+
+  task automatic preload_consec(int unsigned k, logic [7:0] value);
+    @(negedge clk);
+    dut.u_results.consec_q[k] = value;
+    model_array[k].consec = value;
   endtask
 
   // Compare registers with the model
@@ -391,6 +429,7 @@ module obm_regs_tb
     test_irq();
     test_log();
     test_collisions();
+    test_saturation();
     test_bist_restore();
 
     wait_cycles(10);

@@ -494,6 +494,137 @@ task automatic test_collisions();
   check_model("collisions");
 endtask
 
+// Counter saturation and clears at the top
+localparam logic [31:0] COUNT_TOP = 32'hFFFF_FFFF;
+localparam logic [31:0] COUNT_PRELOAD = 32'hFFFF_FFFC;
+localparam logic [31:0] STREAK_MASK = 32'h0FF8_0000;
+
+function automatic logic [11:0] count_offset(obm_count_e c);
+  unique case (c)
+    COUNT_RUN: return REG_RUN_COUNT;
+    COUNT_ABORT: return REG_ABORT_COUNT;
+    default: return REG_FAIL_COUNT;
+  endcase
+endfunction
+
+function automatic logic [15:0] status_reg(int unsigned k);
+  return GLOBAL | (REG_ARRAY_STATUS + 12'(4 * k));
+endfunction
+
+// Count from the preload past the top, alternating two events
+task automatic saturate_count(int unsigned d, obm_count_e c, obm_evt_t first, obm_evt_t second,
+                              string name);
+  logic [15:0] addr = dom_reg(d, count_offset(c));
+  preload_count(d, c, COUNT_PRELOAD);
+  host.check(addr, COUNT_PRELOAD, '1, {name, " preloaded"});
+  for (int i = 1; i <= 6; i++) begin
+    run((i % 2 == 1) ? first : second);
+    host.check(addr, (i >= 3) ? COUNT_TOP : COUNT_PRELOAD + 32'(i), '1, $sformatf(
+               "%s after %0d events", name, i));
+  end
+  host.check(addr, COUNT_TOP, '1, {name, " read again"});
+  check_model({name, " at the top"});
+endtask
+
+// Clear a full counter alone, then in the cycle of an increment
+task automatic clear_count_at_top(int unsigned d, obm_count_e c, obm_evt_t e, string name);
+  logic [15:0] addr = dom_reg(d, count_offset(c));
+  host.write_strb(addr, 32'hFFFF_FFFF, 4'b1000, PRIV);
+  host.check(addr, 32'd0, '1, {name, " cleared at the top"});
+  check_model({name, " cleared"});
+
+  preload_count(d, c, COUNT_TOP - 1);
+  run(e);
+  host.check(addr, COUNT_TOP, '1, {name, " back at the top"});
+  collide(addr, 32'h0, e, 1);
+  if (clear_cycle != event_cycle)
+    fail($sformatf(
+         "%s cleared in cycle %0d, incremented in cycle %0d", name, clear_cycle, event_cycle));
+  host.check(addr, 32'd1, '1, {name, " cleared with an increment"});
+  run(e);
+  host.check(addr, 32'd2, '1, {name, " counting after the clear"});
+  check_model({name, " cleared with an increment"});
+endtask
+
+task automatic test_saturation();
+  int unsigned seen;
+  obm_evt_t pass;
+  obm_evt_t failed;
+  obm_evt_t aborted;
+  $display("[%0t] section: counter saturation", $time);
+  clear_all();
+  host.write(dom_reg(1, REG_DCTRL), 32'h00FF_0101);
+  host.write(dom_reg(2, REG_DCTRL), 32'h0000_0101);
+
+  // Give domain 0 counts and a FAIL status to keep
+  run(make_evt(EVT_DONE, 5, 1'b1, CAUSE_NONE, 8'h01));
+  run(make_evt(EVT_ABORTED, 0, 1'b0, CAUSE_SOFT));
+  check_model("saturation start");
+
+  // Run the streak of array 2 to 255, where its limit of 255 starves it
+  preload_consec(2, 8'd252);
+  host.check(status_reg(2), 32'(252) << 20, STREAK_MASK, "CONSEC_ABORTS[2] preloaded");
+  for (int i = 1; i <= 4; i++) begin
+    int unsigned streak = (252 + i > 255) ? 255 : 252 + i;
+    if (i == 4) host.write(dom_reg(1, REG_IRQ_STATUS), 32'h2);
+    run(make_evt(EVT_ABORTED, 2, 1'b0, CAUSE_SOFT));
+    host.check(status_reg(2), (32'(streak) << 20) | (32'(streak == 255) << 19), STREAK_MASK,
+               $sformatf("CONSEC_ABORTS[2] after %0d aborts", i));
+    host.check(dom_reg(1, REG_IRQ_STATUS), 32'(i == 3) << 1, 32'h2, $sformatf(
+               "STARVED[1] after %0d aborts", i));
+  end
+
+  // Hold the streak at 255 through a PARKED and its retry
+  seen = starts[2];
+  run(make_evt(EVT_PARKED, 2, 1'b0, CAUSE_STALLED));
+  wait_restart(2, seen + 1);
+  send(make_evt(EVT_ABORTED, 2, 1'b0, CAUSE_SOFT));
+  wait_cycles(2);
+  host.check(status_reg(2), STREAK_MASK, STREAK_MASK, "CONSEC_ABORTS[2] held at 255");
+  host.check(dom_reg(1, REG_IRQ_STATUS), 32'h0, 32'h2, "STARVED[1] not raised again");
+  check_model("streak at 255");
+
+  // Saturate one counter in each of three domains
+  pass   = make_evt(EVT_DONE, 3);
+  failed = make_evt(EVT_DONE, 3, 1'b1, CAUSE_NONE, 8'h02);
+  saturate_count(7, COUNT_RUN, pass, failed, "RUN_COUNT[7]");
+  aborted = make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT);
+  failed  = make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT, 8'h20);
+  saturate_count(2, COUNT_ABORT, aborted, failed, "ABORT_COUNT[2]");
+  failed  = make_evt(EVT_DONE, 1, 1'b1, CAUSE_NONE, 8'h08);
+  aborted = make_evt(EVT_ABORTED, 1, 1'b0, CAUSE_SOFT, 8'h80);
+  saturate_count(1, COUNT_FAIL, failed, aborted, "FAIL_COUNT[1]");
+
+  // Count on in domain 0 beside the full counters
+  run(make_evt(EVT_DONE, 5));
+  run(make_evt(EVT_ABORTED, 0, 1'b0, CAUSE_SOFT, 8'h04));
+  host.check(dom_reg(0, REG_RUN_COUNT), 32'd2, '1, "RUN_COUNT[0] beside full counters");
+  host.check(dom_reg(0, REG_ABORT_COUNT), 32'd2, '1, "ABORT_COUNT[0] beside full counters");
+  host.check(dom_reg(0, REG_FAIL_COUNT), 32'd2, '1, "FAIL_COUNT[0] beside full counters");
+  host.check(dom_reg(0, REG_IRQ_STATUS), 32'h1, '1, "IRQ_STATUS[0] beside full counters");
+  for (int d = 3; d < 7; d++) begin
+    host.check(dom_reg(d, REG_RUN_COUNT), 32'd0, '1, $sformatf("RUN_COUNT[%0d] idle", d));
+    host.check(dom_reg(d, REG_ABORT_COUNT), 32'd0, '1, $sformatf("ABORT_COUNT[%0d] idle", d));
+    host.check(dom_reg(d, REG_FAIL_COUNT), 32'd0, '1, $sformatf("FAIL_COUNT[%0d] idle", d));
+    host.check(dom_reg(d, REG_IRQ_STATUS), 32'd0, '1, $sformatf("IRQ_STATUS[%0d] idle", d));
+  end
+  check_model("three counters at the top");
+
+  // Clear each full counter
+  clear_count_at_top(7, COUNT_RUN, make_evt(EVT_DONE, 3), "RUN_COUNT[7]");
+  clear_count_at_top(2, COUNT_ABORT, make_evt(EVT_ABORTED, 4, 1'b0, CAUSE_SOFT), "ABORT_COUNT[2]");
+  clear_count_at_top(1, COUNT_FAIL, make_evt(EVT_DONE, 1, 1'b1, CAUSE_NONE, 8'h08),
+                     "FAIL_COUNT[1]");
+
+  // End the streak of array 2 with a DONE
+  run(make_evt(EVT_DONE, 2));
+  host.check(status_reg(2), 32'h0, STREAK_MASK, "CONSEC_ABORTS[2] after DONE");
+  host.write(dom_reg(1, REG_DCTRL), DCTRL_RESET | 32'h1);
+  host.write(dom_reg(2, REG_DCTRL), DCTRL_RESET | 32'h1);
+  clear_all();
+  check_model("saturation done");
+endtask
+
 // Bist reset release with restoring arrays
 task automatic test_bist_restore();
   $display("[%0t] section: restore after bist reset", $time);
