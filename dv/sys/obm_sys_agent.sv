@@ -37,10 +37,15 @@ module obm_sys_agent
   logic [OBM_MAX_WIDTH-1:0] memory[DEPTH];
   bit known[DEPTH];
 
-  // Arrival times of requests not yet accepted, and which of them the testbench queued
-  longint unsigned arrival[$];
-  bit fixed[$];
-  obm_sys_access_t directed[$];
+  // Requests not yet accepted, oldest first. Only an access of the testbench carries its
+  // operation, because a random request draws one when it reaches the head.
+  typedef struct packed {
+    longint unsigned arrival;
+    bit              directed;
+    obm_sys_access_t operation;
+  } request_t;
+
+  request_t requests[$];
   int unsigned directed_taken;
   longint unsigned cycle;
   int unsigned burst_left;
@@ -81,6 +86,8 @@ module obm_sys_agent
   function automatic void error(string text);
     errors++;
     if (errors <= 10) $display("[%0t] agent %0d ERROR: %s", $time, index, text);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: mission master %0d, stopped at %0t", index,
+                                        $time));
   endfunction
 
   function automatic void clear_stats();
@@ -111,10 +118,10 @@ module obm_sys_agent
   // Draw the operation of the request at the head of the queue
   task automatic draw_head();
     logic [OBM_ADDR_W-1:0] next_addr;
-    if (fixed[0]) begin
-      we <= directed[0].we;
-      addr <= directed[0].addr;
-      wdata <= directed[0].data & DATA_MASK;
+    if (requests[0].directed) begin
+      we <= requests[0].operation.we;
+      addr <= requests[0].operation.addr;
+      wdata <= requests[0].operation.data & DATA_MASK;
       head_drawn = 1;
       return;
     end
@@ -127,17 +134,14 @@ module obm_sys_agent
   endtask
 
   function automatic void arrive();
-    arrival.push_back(cycle);
-    fixed.push_back(1'b0);
+    requests.push_back('{arrival: cycle, directed: 1'b0, operation: '0});
   endfunction
 
   // Queue an access of the testbench behind those already waiting
   function automatic void take_directed();
     if (directed_count - directed_taken > 1)
       error($sformatf("%0d accesses queued in one cycle", directed_count - directed_taken));
-    directed.push_back(directed_access);
-    arrival.push_back(cycle);
-    fixed.push_back(1'b1);
+    requests.push_back('{arrival: cycle, directed: 1'b1, operation: directed_access});
     directed_taken = directed_count;
   endfunction
 
@@ -165,16 +169,15 @@ module obm_sys_agent
       head_drawn   = 0;
 
       // Drop the random requests but present the testbench's accesses, so that one queued
-      // during the reset is on the bus in the first cycle after release
-      arrival.delete();
-      fixed.delete();
-      foreach (directed[i]) begin
-        arrival.push_back(cycle);
-        fixed.push_back(1'b1);
+      // during the reset is on the bus in the first cycle after release. A kept access
+      // counts its wait from the last cycle of the reset.
+      for (int i = requests.size() - 1; i >= 0; i--) begin
+        if (requests[i].directed) requests[i].arrival = cycle;
+        else requests.delete(i);
       end
       if (directed_count != directed_taken) take_directed();
       asleep = 0;
-      if (arrival.size() != 0) begin
+      if (requests.size() != 0) begin
         draw_head();
         req <= 1'b1;
       end else begin
@@ -210,8 +213,8 @@ module obm_sys_agent
         if (ready !== 1'b1) ready_low_cycles++;
       end
       if (req && ready === 1'b1) begin
-        waited = cycle - 1 - arrival.pop_front();
-        if (fixed.pop_front()) void'(directed.pop_front());
+        waited = cycle - 1 - requests[0].arrival;
+        void'(requests.pop_front());
         accepted++;
         if (waited > max_wait) max_wait = waited;
         wait_histogram[waited>3?3 : waited]++;
@@ -223,10 +226,9 @@ module obm_sys_agent
           pending_addr = addr;
         end
         head_drawn = 0;
-      end else if (req && traffic.mode == TRAFFIC_DROP && !fixed[0]) begin
+      end else if (req && traffic.mode == TRAFFIC_DROP && !requests[0].directed) begin
         // A dropped request is withdrawn and counts from its next presentation
-        void'(arrival.pop_front());
-        void'(fixed.pop_front());
+        void'(requests.pop_front());
         head_drawn = 0;
       end
 
@@ -235,9 +237,9 @@ module obm_sys_agent
       // which would draw extra random numbers and change the traffic.
       if (directed_count != directed_taken) take_directed();
       case (traffic.mode)
-        TRAFFIC_HOLD, TRAFFIC_DROP: if (arrival.size() == 0) if (chance(traffic.load)) arrive();
+        TRAFFIC_HOLD, TRAFFIC_DROP: if (requests.size() == 0) if (chance(traffic.load)) arrive();
         TRAFFIC_QUEUE: if (chance(traffic.load)) arrive();
-        TRAFFIC_SATURATED: if (arrival.size() == 0) arrive();
+        TRAFFIC_SATURATED: if (requests.size() == 0) arrive();
         TRAFFIC_BURST: begin
           if (burst_left == 0)
             if (chance(traffic.load)) burst_left = 1 + $urandom % traffic.burst_max;
@@ -250,13 +252,13 @@ module obm_sys_agent
       endcase
 
       // Present the head of the queue
-      if (arrival.size() != 0) begin
+      if (requests.size() != 0) begin
         if (!head_drawn) draw_head();
         req <= 1'b1;
       end else begin
         req <= 1'b0;
       end
-      asleep = arrival.size() == 0 && !pending_read && traffic.mode == TRAFFIC_OFF;
+      asleep = requests.size() == 0 && !pending_read && traffic.mode == TRAFFIC_OFF;
     end
   endtask
 
