@@ -35,6 +35,13 @@
     return levels;
   endfunction
 
+  // Give the k-th weight of a list to the domain of array k, the lowest array deciding, so a mix
+  // follows the arrays whichever domains they sit in
+  function automatic void weights_by_array(int listed[8], output int placed[8]);
+    for (int d = 0; d < 8; d++) placed[d] = 1;
+    for (int k = (N < 8 ? N : 8) - 1; k >= 0; k--) placed[DOMAIN_T[k]] = listed[k];
+  endfunction
+
   function automatic int clamp_weight(int weight);
     return weight == 0 ? 1 : (weight > 16 ? 16 : weight);
   endfunction
@@ -48,6 +55,7 @@
   longint ops_before[N];
   int last_op[N];
   int shortest_restart;
+  int period_start[N];
   bit start_log_on;
   int start_origin;
   int start_array[$];
@@ -59,6 +67,7 @@
 
   initial begin
     foreach (last_op[k]) last_op[k] = -1_000_000;
+    foreach (period_start[k]) period_start[k] = -1_000_000;
     shortest_restart = 1_000_000;
     start_log_on = 1'b0;
     empty_irq_cycles = 0;
@@ -80,6 +89,7 @@
       if (int'(cycle) - last_op[k] > RESTART_GAP) begin
         if (last_op[k] >= 0 && int'(cycle) - last_op[k] < shortest_restart)
           shortest_restart = int'(cycle) - last_op[k];
+        period_start[k] = int'(cycle);
         if (start_log_on) begin
           start_array.push_back(k);
           start_at.push_back(int'(cycle) - start_origin);
@@ -103,8 +113,10 @@
   endfunction
 
   // True when no array started or ended an in-flight period between two cycles, judged from
-  // the test operations around them. Call it once the later cycle is FLIGHT_GUARD cycles past.
-  function automatic bit flight_steady(int from, int to);
+  // the test operations around them, with the arrays in flight throughout in in_flight. Call it
+  // once the later cycle is FLIGHT_GUARD cycles past.
+  function automatic bit flight_steady(int from, int to, output logic [31:0] in_flight);
+    in_flight = '0;
     for (int k = 0; k < int'(N); k++) begin
       int gap = 0;
       int worst = 0;
@@ -119,8 +131,90 @@
         end
       end
       if (any && worst > RESTART_GAP) return 1'b0;
+      in_flight[k] = any;
     end
     return 1'b1;
+  endfunction
+
+  // Arrays surely in flight at a cycle (operations without a restart gap on both sides of it)
+  // and arrays possibly in flight (an operation within FLIGHT_GUARD cycles)
+  localparam int SAMPLE_SLACK = 3;
+
+  function automatic void flight_bounds(int at, output logic [31:0] surely,
+                                        output logic [31:0] maybe);
+    surely = '0;
+    maybe  = '0;
+    for (int k = 0; k < int'(N); k++) begin
+      int gap = 0;
+      int worst = 0;
+      for (int c = at - SAMPLE_SLACK - RESTART_GAP; c <= at + SAMPLE_SLACK + RESTART_GAP; c++) begin
+        gap = op_seen[k][c%HISTORY] ? 0 : gap + 1;
+        if (gap > worst) worst = gap;
+      end
+      surely[k] = worst <= RESTART_GAP;
+      for (int c = at - FLIGHT_GUARD; c <= at + FLIGHT_GUARD && !maybe[k]; c++)
+        if (op_seen[k][c%HISTORY]) maybe[k] = 1'b1;
+    end
+  endfunction
+
+  // Register samples waiting until the operations after them are known. The source is
+  // -1 for STATUS, -2 for ARRAY_INFLIGHT and the domain for DSTATUS.
+  typedef struct {
+    int at;
+    int source;
+    logic [31:0] value;
+  } flight_sample_t;
+  flight_sample_t flight_samples[$];
+  int bound_checks;
+  int changing_samples;
+  int changing_status[3];
+
+  task automatic sample_flight(int source, output logic [31:0] value);
+    flight_sample_t s;
+    if (source == -1) reg_read(REG_STATUS, value);
+    else if (source == -2) reg_read(REG_ARRAY_INFLIGHT, value);
+    else reg_read(dreg(source, REG_DSTATUS), value);
+    s.at = int'(cycle) - 1;
+    s.source = source;
+    s.value = value;
+    flight_samples.push_back(s);
+  endtask
+
+  // Check every sample old enough against the bounds from the RAM ports
+  function automatic void check_flight_samples(string where);
+    while (flight_samples.size() > 0 && flight_samples[0].at + FLIGHT_GUARD + 2 < int'(cycle)) begin
+      flight_sample_t s = flight_samples.pop_front();
+      logic [31:0] surely;
+      logic [31:0] maybe;
+      int low;
+      int high;
+      int seen;
+      string name;
+      flight_bounds(s.at, surely, maybe);
+      if (s.source == -2) begin
+        name = "ARRAY_INFLIGHT";
+        check((s.value & surely) == surely && (s.value & ~maybe) == 0, $sformatf(
+              "%s: ARRAY_INFLIGHT %08h at cycle %0d, %08h surely and %08h possibly in flight",
+              where, s.value, s.at, surely, maybe));
+        low = $countones(surely);
+        high = $countones(maybe);
+        seen = $countones(s.value);
+      end else begin
+        logic [31:0] scope = s.source == -1 ? '1 : arrays_of(s.source);
+        name = s.source == -1 ? "STATUS" : $sformatf("domain %0d DSTATUS", s.source);
+        low = $countones(surely & scope);
+        high = $countones(maybe & scope);
+        seen = int'(s.value[7:0]);
+        check(seen >= low && seen <= high && s.value[31:8] == 0, $sformatf(
+              "%s: %s %08h at cycle %0d, %0d to %0d arrays in flight at the RAM ports (%08h, %08h)",
+              where, name, s.value, s.at, low, high, surely, maybe));
+      end
+      bound_checks++;
+      if (surely != maybe) begin
+        changing_samples++;
+        if (s.source == -1 && seen - low >= 0 && seen - low <= 2) changing_status[seen-low]++;
+      end
+    end
   endfunction
 
   // Registers of one domain page against their specified values
@@ -503,12 +597,14 @@
   localparam int SCHED_WINDOW = 50_000;
 
   task automatic test_empty_sched();
-    int weights[8] = '{2, 5, 1, 1, 9, 16, 1, 1};
+    int listed[8] = '{2, 5, 1, 1, 9, 16, 1, 1};
+    int weights[8];
     logic [31:0] arrays = ('1 >> (32 - N)) & ~32'h4;
     int base_arrays[$];
     int base_at[$];
     int arrays_started[$];
     int started_at[$];
+    weights_by_array(listed, weights);
     $display("[empty_sched] empty domains at reset values");
     saturated_window("empty_sched_reset", 2, weights, arrays, SCHED_WINDOW, 0, base_arrays,
                      base_at);
@@ -528,17 +624,23 @@
 
   // Weights 1 to 16 beside empty domains at weight 16
   task automatic test_empty_weights();
-    int first[8] = '{1, 16, 1, 4, 8, 16, 1, 1};
-    int second[8] = '{7, 12, 1, 16, 1, 5, 1, 1};
-    int pair[8] = '{16, 1, 1, 1, 1, 1, 1, 1};
+    int first_listed[8] = '{1, 16, 1, 4, 8, 16, 1, 1};
+    int second_listed[8] = '{7, 12, 1, 16, 1, 5, 1, 1};
+    int first[8];
+    int second[8];
+    int pair[8] = '{default: 1};
     logic [31:0] arrays = ('1 >> (32 - N)) & ~32'h4;
     logic [31:0] equal_runs = '0;
     int arrays_started[$];
     int started_at[$];
+    weights_by_array(first_listed, first);
+    weights_by_array(second_listed, second);
 
     // Share one slot between two domains whose arrays have the same depth
-    for (int k = 0; k < int'(N) && $countones(equal_runs) < 2; k++)
-      if (DEPTH_T[k] == DEPTH_T[0]) equal_runs[k] = 1'b1;
+    equal_runs[0] = 1'b1;
+    pair[DOMAIN_T[0]] = 16;
+    for (int k = 1; k < int'(N) && $countones(equal_runs) < 2; k++)
+      if (DEPTH_T[k] == DEPTH_T[0] && DOMAIN_T[k] != DOMAIN_T[0]) equal_runs[k] = 1'b1;
     $display("[empty_weights] weights 16 and 1 on arrays %08h of equal depth, cap 1", equal_runs);
     saturated_window("empty_weights_cap1", 1, pair, equal_runs, 30_000, 1, arrays_started,
                      started_at);
@@ -550,91 +652,262 @@
                      started_at);
   endtask
 
-  // Sum of the domain in-flight counts against STATUS.IN_FLIGHT under saturated demand
+  // In-flight registers against the arrays seen in flight at the RAM ports
+  int steady_samples;
+  int unsteady_samples;
+  int steady_totals[17];
+
+  function automatic void clear_flight_counts();
+    steady_samples = 0;
+    unsteady_samples = 0;
+    foreach (steady_totals[t]) steady_totals[t] = 0;
+  endfunction
+
+  // Read STATUS, every DSTATUS and ARRAY_INFLIGHT, and compare them exactly when no array
+  // started or ended around the reads
+  task automatic inflight_group(int cap, string where);
+    logic [31:0] inflight_before;
+    logic [31:0] inflight_after;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    logic [31:0] dstatus[DOMAINS];
+    logic [31:0] expected;
+    int from;
+    int to;
+    int sum = 0;
+    bit agree = 1'b1;
+    from = int'(cycle);
+    sample_flight(-2, inflight_before);
+    sample_flight(-1, status_before);
+    foreach (dstatus[d]) sample_flight(d, dstatus[d]);
+    sample_flight(-1, status_after);
+    sample_flight(-2, inflight_after);
+    to = int'(cycle);
+
+    // Check the bounds that hold in every sample
+    foreach (dstatus[d]) begin
+      sum += int'(dstatus[d]);
+      if (dstatus[d] > $countones(arrays_of(d)))
+        fail($sformatf("%s: domain %0d DSTATUS %08h with %0d arrays", where, d, dstatus[d],
+                       $countones(arrays_of(d))));
+    end
+    if (status_before[7:0] > cap || status_after[7:0] > cap)
+      fail($sformatf("%s: STATUS %08h then %08h at cap %0d", where, status_before, status_after,
+                     cap));
+
+    // Compare exactly while no array started or ended
+    wait_cycles(FLIGHT_GUARD + 2);
+    check_flight_samples(where);
+    if (!flight_steady(from, to, expected)) begin
+      unsteady_samples++;
+      return;
+    end
+    steady_samples++;
+    steady_totals[sum > 16 ? 16 : sum]++;
+    if (inflight_before != expected || inflight_after != expected ||
+        int'(status_before[7:0]) != $countones(expected) ||
+        int'(status_after[7:0]) != $countones(expected))
+      agree = 1'b0;
+    foreach (dstatus[d])
+      if (int'(dstatus[d]) != $countones(expected & arrays_of(d))) agree = 1'b0;
+    checks++;
+    if (!agree) begin
+      string counts = "";
+      foreach (dstatus[d]) counts = {counts, $sformatf(" %0d", dstatus[d])};
+      fail($sformatf(
+           "%s: STATUS %08h and %08h, DSTATUS%s, ARRAY_INFLIGHT %08h and %08h, RAM ports %08h",
+           where, status_before, status_after, counts, inflight_before, inflight_after, expected));
+    end
+  endtask
+
+  function automatic void report_flight_counts(string where);
+    $display("[inflight_sum] %s: %0d steady samples compared, %0d skipped across a start or end",
+             where, steady_samples, unsteady_samples);
+    for (int t = 0; t <= 16; t++)
+      if (steady_totals[t] > 0) $display("  %0d in flight in %0d samples", t, steady_totals[t]);
+  endfunction
+
+  // Start single shallow arrays at random gaps, so the count stays below the cap and changes
+  // often. The gaps average about 720, 360 and 180 cycles in the three thirds of the groups.
+  localparam int SPARSE_CAP = 8;
+  localparam int SPARSE_GROUPS = 240;
+
+  task automatic sparse_demand();
+    logic [31:0] shallow = '0;
+    int pool[$];
+    for (int k = 0; k < int'(N); k++) begin
+      if (DEPTH_T[k] > 1024) continue;
+      shallow[k] = 1'b1;
+      pool.push_back(k);
+    end
+    $display("[inflight_sum] single starts on arrays %08h at cap %0d", shallow, SPARSE_CAP);
+    clear_flight_counts();
+    reg_write(REG_CTRL, {19'd0, 5'(SPARSE_CAP), 7'd0, 1'b1});
+    for (int group = 0; group < SPARSE_GROUPS; group++) begin
+      if ($urandom_range(7 >> (3 * group / SPARSE_GROUPS), 0) == 0)
+        make_due(array_bit(pool[$urandom_range(pool.size() - 1, 0)]));
+      inflight_group(SPARSE_CAP, "single starts");
+    end
+    report_flight_counts("single starts");
+    check_flight_samples("single starts");
+    check(steady_samples >= SPARSE_GROUPS / 4, $sformatf("single starts: only %0d steady samples",
+                                                         steady_samples));
+    for (int t = 0; t <= 3; t++)
+      check(steady_totals[t] > 0, $sformatf("single starts: %0d in flight never sampled", t));
+    wait_quiet('1 >> (32 - N), 100_000, "single starts");
+  endtask
+
+  // Hand a slot of cap 2 from one array to another. The START of the second array is placed
+  // one cycle later in each round, from well before the terminal event of the first until the
+  // terminal event holds the decision back by its blank cycles. A decision takes at least one
+  // cycle before its START, so the last round before that jump issues its START in or after
+  // the cycle of the terminal event, and one round of the unbroken run issues it in that cycle.
+  localparam int HANDOVER_EARLY = 40;
+  localparam int HANDOVER_LATE = 24;
+
+  task automatic handover_sweep(int first, int second, string what);
+    int span;
+    int current = first;
+    int next = second;
+    int offsets[$];
+    int linear = 0;
+    int issued;
+    logic [31:0] v;
+    $display("[inflight_sum] %s: array %0d (domain %0d) hands over to array %0d (domain %0d)",
+             what, first, DOMAIN_T[first], second, DOMAIN_T[second]);
+    clear_flight_counts();
+    reg_write(REG_CTRL, {19'd0, 5'd2, 7'd0, 1'b1});
+
+    // Measure the span of operations of one run alone
+    issued = int'(cycle);
+    make_due(array_bit(first));
+    wait_quiet('1 >> (32 - N), 100_000, what);
+    span = last_op[first] - period_start[first];
+    check(period_start[first] > issued && span > 0, $sformatf("%s: no run seen on array %0d",
+                                                              what, first));
+    $display("[inflight_sum] %s: %0d cycles from the first to the last operation of a run", what,
+             span);
+
+    // Start the first run, then sweep the start of the next one across its end
+    issued = int'(cycle);
+    make_due(array_bit(current));
+    while (period_start[current] <= issued) @(negedge clk);
+    for (int delta = -HANDOVER_EARLY; delta <= HANDOVER_LATE; delta++) begin
+      int due_at = period_start[current] + span + delta;
+      int limit;
+      int source = 0;
+      int sources[4] = '{-1, -2, int'(DOMAIN_T[current]), int'(DOMAIN_T[next])};
+
+      // Sample until the write, then write the due bit in its exact cycle
+      while (int'(cycle) < due_at - 8) sample_flight(-1, v);
+      while (int'(cycle) < due_at) @(negedge clk);
+      issued = int'(cycle);
+      check(issued == due_at, $sformatf("%s: due bit written at cycle %0d, planned for %0d", what,
+                                        issued, due_at));
+      make_due(array_bit(next));
+
+      // Sample across the handover until the next run has begun and the current one ended
+      limit = issued + 400;
+      while ((period_start[next] <= issued || int'(cycle) - last_op[current] <= FLIGHT_GUARD) &&
+             int'(cycle) < limit) begin
+        sample_flight(sources[source], v);
+        source = (source + 1) % 4;
+      end
+      if (period_start[next] <= issued) begin
+        fail($sformatf("%s: array %0d did not start within 400 cycles of its due bit", what,
+                       next));
+        break;
+      end
+      offsets.push_back(period_start[next] - last_op[current]);
+
+      // Compare exactly while the next run is alone
+      while (int'(cycle) < period_start[next] + 2 * FLIGHT_GUARD) @(negedge clk);
+      inflight_group(2, what);
+      check_flight_samples(what);
+      current = next;
+      next = current == first ? second : first;
+    end
+    wait_quiet('1 >> (32 - N), 100_000, what);
+    check_flight_samples(what);
+
+    // Report the offsets between the last operation of one run and the first of the next
+    for (int i = 1; i < offsets.size() && offsets[i] == offsets[i-1] + 1; i++) linear = i;
+    $display("[inflight_sum] %s: next run began %0d to %0d cycles after the last operation in %0d rounds, then %0d",
+             what, offsets[0], offsets[linear], linear + 1,
+             linear + 1 < offsets.size() ? offsets[linear+1] : offsets[linear]);
+    report_flight_counts(what);
+    check(offsets[0] < 0, $sformatf("%s: the first round began only %0d cycles after the end",
+                                    what, offsets[0]));
+    check(offsets[linear] > 0 && linear + 1 < offsets.size() &&
+          offsets[linear+1] > offsets[linear] + 1, $sformatf(
+          "%s: start moved one cycle per round up to %0d cycles after the end in %0d of %0d rounds, no held decision",
+          what, offsets[linear], linear + 1, offsets.size()));
+    check(steady_samples == HANDOVER_EARLY + HANDOVER_LATE + 1, $sformatf(
+          "%s: %0d of %0d rounds compared while the next run was alone", what, steady_samples,
+          HANDOVER_EARLY + HANDOVER_LATE + 1));
+  endtask
+
+  // In-flight registers below the cap, across handovers and under saturated demand
   task automatic test_inflight_sum();
     bit [7:0] used = populated_domains();
     int weights[8] = '{3, 16, 1, 7, 12, 5, 16, 16};
     int caps[3] = '{2, 4, 16};
+    int pair = -1;
+    int sibling = -1;
     logic [31:0] v;
     test_name = "inflight_sum";
     reset_all();
     empty_irq_cycles = 0;
     empty_irq_first = -1;
+    flight_samples.delete();
+    bound_checks = 0;
+    changing_samples = 0;
+    foreach (changing_status[i]) changing_status[i] = 0;
     reg_write(REG_CTRL, {19'd0, 5'd2, 7'd0, 1'b0});
     for (int d = 0; d < int'(DOMAINS); d++) begin
-      reg_write(dreg(d, REG_PERIOD), 32'h0);
+      reg_write(dreg(d, REG_PERIOD), 32'hffff_ffff);
       reg_write(dreg(d, REG_DCTRL), dctrl_word(1'b1, 1'b0, weights[d], 8));
       reg_write(dreg(d, REG_IRQ_ENABLE), 32'h3);
     end
+
+    // Start arrays one at a time
+    sparse_demand();
+
+    // Hand over between domains and within one
+    for (int k = 1; k < int'(N); k++) begin
+      if (DEPTH_T[k] != DEPTH_T[0]) continue;
+      if (pair < 0 && DOMAIN_T[k] != DOMAIN_T[0]) pair = k;
+      if (sibling < 0 && DOMAIN_T[k] == DOMAIN_T[0]) sibling = k;
+    end
+    if (pair >= 0) handover_sweep(0, pair, "handover between domains");
+    else fail("no array of the depth of array 0 in another domain");
+    if (sibling >= 0) handover_sweep(0, sibling, "handover within a domain");
+    else $display("[inflight_sum] no array of the depth of array 0 shares its domain, not run");
+
+    // Saturated demand at each cap
+    reg_write(REG_CTRL, {19'd0, 5'd2, 7'd0, 1'b0});
+    for (int d = 0; d < int'(DOMAINS); d++) reg_write(dreg(d, REG_PERIOD), 32'h0);
     foreach (caps[i]) begin
-      int steady = 0;
-      int unsteady = 0;
-      int totals[17];
       int reachable = caps[i] < int'(N) ? caps[i] : int'(N);
-      foreach (totals[t]) totals[t] = 0;
+      string where = $sformatf("saturated at cap %0d", caps[i]);
       $display("[inflight_sum] cap %0d", caps[i]);
+      clear_flight_counts();
       reg_write(REG_CTRL, {19'd0, 5'(caps[i]), 7'd0, 1'b1});
       wait_cycles(3000);
-      for (int group = 0; group < 150; group++) begin
-        logic [31:0] inflight_before;
-        logic [31:0] inflight_after;
-        logic [31:0] status_before;
-        logic [31:0] status_after;
-        logic [31:0] dstatus[DOMAINS];
-        int from;
-        int to;
-        int sum = 0;
-        bit agree = 1'b1;
-        from = int'(cycle);
-        reg_read(REG_ARRAY_INFLIGHT, inflight_before);
-        reg_read(REG_STATUS, status_before);
-        foreach (dstatus[d]) reg_read(dreg(d, REG_DSTATUS), dstatus[d]);
-        reg_read(REG_STATUS, status_after);
-        reg_read(REG_ARRAY_INFLIGHT, inflight_after);
-        to = int'(cycle);
-
-        // Check the bounds that hold in every sample
-        foreach (dstatus[d]) begin
-          sum += int'(dstatus[d]);
-          if (dstatus[d] > $countones(arrays_of(d)))
-            fail($sformatf("cap %0d: domain %0d DSTATUS %08h with %0d arrays", caps[i], d,
-                           dstatus[d], $countones(arrays_of(d))));
-        end
-        if (status_before[7:0] > caps[i] || status_after[7:0] > caps[i])
-          fail($sformatf("cap %0d: STATUS %08h then %08h", caps[i], status_before, status_after));
-
-        // Compare exactly while no array started or ended
-        wait_cycles(FLIGHT_GUARD + 2);
-        if (!flight_steady(from, to)) begin
-          unsteady++;
-          continue;
-        end
-        steady++;
-        totals[sum > 16 ? 16 : sum]++;
-        if (inflight_before != inflight_after || status_before != status_after ||
-            int'(status_before[7:0]) != sum || $countones(inflight_before) != sum)
-          agree = 1'b0;
-        foreach (dstatus[d])
-          if (int'(dstatus[d]) != $countones(inflight_before & arrays_of(d))) agree = 1'b0;
-        checks++;
-        if (!agree) begin
-          string counts = "";
-          foreach (dstatus[d]) counts = {counts, $sformatf(" %0d", dstatus[d])};
-          fail($sformatf(
-               "cap %0d: STATUS %08h and %08h, DSTATUS%s, ARRAY_INFLIGHT %08h and %08h", caps[i],
-               status_before, status_after, counts, inflight_before, inflight_after));
-        end
-      end
-      $display("[inflight_sum] cap %0d: %0d steady samples compared, %0d skipped across a start or end",
-               caps[i], steady, unsteady);
-      for (int t = 0; t <= 16; t++)
-        if (totals[t] > 0) $display("  %0d in flight in %0d samples", t, totals[t]);
-      check(steady >= 50, $sformatf("cap %0d: only %0d steady samples", caps[i], steady));
-      check(totals[reachable] > 0, $sformatf("cap %0d: %0d in flight never sampled", caps[i],
-                                             reachable));
+      for (int group = 0; group < 150; group++) inflight_group(caps[i], where);
+      report_flight_counts(where);
+      check(steady_samples >= 50, $sformatf("cap %0d: only %0d steady samples", caps[i],
+                                            steady_samples));
+      check(steady_totals[reachable] > 0, $sformatf("cap %0d: %0d in flight never sampled",
+                                                    caps[i], reachable));
     end
     reg_write(REG_CTRL, {19'd0, 5'd16, 7'd0, 1'b0});
     wait_idle('1 >> (32 - N), 200_000, "inflight_sum");
+    check_flight_samples("inflight_sum");
+    $display("[inflight_sum] %0d samples checked against the RAM ports, %0d while an array started or ended",
+             bound_checks, changing_samples);
+    $display("[inflight_sum] STATUS while changing: %0d at the low bound, %0d one above, %0d two above",
+             changing_status[0], changing_status[1], changing_status[2]);
     for (int d = 0; d < int'(DOMAINS); d++) if (!used[d]) expect_empty_idle(d, "inflight_sum");
     check_empty_irq("inflight_sum");
     reg_read(REG_STATUS, v);
@@ -669,8 +942,11 @@
       domain_tests_pending = 1'b0;
       errors--;
     end
-    if (populated_domains() == 8'hff) begin
-      fail("every domain has an array in this build, so no domain test can run");
+    // Only the in-flight sums can run when every domain has an array
+    if (populated_domains() == 8'hff &&
+        (has_word(list, "empty_regs") || has_word(list, "empty_irq") ||
+         has_word(list, "empty_sched") || has_word(list, "empty_weights"))) begin
+      fail("every domain has an array in this build, so no test of an empty domain can run");
       return;
     end
     if (has_word(list, "empty_regs")) test_empty_regs();

@@ -28,9 +28,12 @@ module obm_top_tb #(
     return t;
   endfunction
 
+  // Put array 2 in domain 7 in the 6-array build, so domains 2 and 6 have no arrays and each
+  // lies between populated ones. Every other array stays in the domain of its own number, which
+  // several tests rely on.
   function automatic obm_table_t config_domain(int unsigned config_id);
     obm_table_t t = '{default: 0};
-    for (int k = 0; k < 16; k++) t[k] = k % 8;
+    for (int k = 0; k < 16; k++) t[k] = config_id == 0 && k == 2 ? 7 : k % 8;
     return t;
   endfunction
 
@@ -137,6 +140,8 @@ module obm_top_tb #(
   function automatic void fail(string msg);
     errors++;
     if (errors <= 40) $display("ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
+    stop_at_error($sformatf("TEST FAILED: %0d errors, stopped in %s at cycle %0d", errors,
+                            test_name, cycle));
   endfunction
 
   function automatic void check(bit ok, string msg);

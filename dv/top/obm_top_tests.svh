@@ -959,6 +959,7 @@
     bit all = list == "all";
     for (int i = 0; i < list.len(); i++) if (list[i] == "+" || list[i] == ",") list[i] = " ";
     list = {" ", list, " "};
+    check_names(list);
     if (all || has_word(list, "e2e")) test_e2e();
     if (all || has_word(list, "abort_steps")) test_abort_steps();
     if (all || has_word(list, "corners")) test_corners();
@@ -968,6 +969,23 @@
     if (has_word(list, "detect")) test_detect();
     run_domain_tests(list);
   endtask
+
+  // Refuse a test name that no task runs, so a misspelt run cannot pass empty
+  function automatic void check_names(string list);
+    string known = {
+      " all e2e abort_steps corners resets each_reset review detect empty_regs empty_irq",
+      " empty_sched empty_weights inflight_sum "
+    };
+    int first = -1;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] != " " && first < 0) first = i;
+      if (list[i] == " " && first >= 0) begin
+        if (!has_word(known, list.substr(first, i - 1)))
+          fail($sformatf("unknown test name %s", list.substr(first, i - 1)));
+        first = -1;
+      end
+    end
+  endfunction
 
   function automatic bit has_word(string list, string word);
     string key = {" ", word, " "};

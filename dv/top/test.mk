@@ -9,3 +9,4 @@ $(eval $(call obm_test,top_model,obm_model_tb,-Idv/common dv/common/obm_tb_pkg.s
 $(eval $(call obm_run,top_domains,$(BUILD)/top_mission/Vobm_top_tb,+verilator+seed+24 +tests=empty_regs+empty_irq+inflight_sum))
 $(eval $(call obm_run,top_domain_sched,$(BUILD)/top_mission/Vobm_top_tb,+verilator+seed+25 +tests=empty_sched))
 $(eval $(call obm_run,top_domain_weights,$(BUILD)/top_mission/Vobm_top_tb,+verilator+seed+26 +tests=empty_weights))
+$(eval $(call obm_run,top_inflight,$(BUILD)/top_detect/Vobm_top_tb,+verilator+seed+27 +tests=inflight_sum))
