@@ -39,6 +39,19 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
             -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
+# Builds whose runs take seconds compile their C++ at -O0, which halves their build time
+# and costs a few seconds of run
+QUICK_BUILDS := formal_sim% net_% ram regs% signature tile_% top_model wrapper sys_options
+obm_quick     = $(if $(filter $(QUICK_BUILDS),$(1)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+
+# Run every job below the 128-array build and its runs at a lower priority, because that
+# chain is the longest and sets the wall time on a machine with cores to spare
+LOW     := nice -n 10
+obm_low  = $(if $(filter $(BUILD)/sys128/%,$(1)),,$(LOW))
+
+# Extra run arguments for every test, such as +stop_on_error for the mutant jobs
+RUN_FLAGS ?=
+
 TESTS :=
 
 .PHONY: all ci lint test elab formal model synth pnr pnr-report mutants clean tools-check
@@ -87,8 +100,9 @@ test-$(1): $(2)
 	@mkdir -p $(BUILD)/$(1)
 	@rm -f $(BUILD)/$(1)/coverage.dat
 	@echo "run: $(1)"
-	@$(2) +verilator+rand+reset+2 +verilator+coverage+file+$(BUILD)/$(1)/coverage.dat \
-	  $(3) 2>&1 | tee $(BUILD)/$(1)/run.log
+	@$(call obm_low,$(2)) $(2) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/$(1)/coverage.dat $(3) $(RUN_FLAGS) 2>&1 \
+	  | tee $(BUILD)/$(1)/run.log
 	@grep -q "^TEST PASSED" $(BUILD)/$(1)/run.log || { echo "FAILED: $(1)"; exit 1; }
 endef
 
@@ -99,7 +113,8 @@ $(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
 $(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(COVER_FILES))
 	@mkdir -p $(BUILD)/$(1)
 	@echo "build: $(1)"
-	@$(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(if $(call obm_covered,$(1)),$(COVER_FLAGS)) \
+	@$(call obm_low,$$@) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
+	  $(if $(call obm_covered,$(1)),$(COVER_FLAGS)) \
 	  --Mdir $(BUILD)/$(1) --top-module $(2) $(3) $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) \
 	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 	@{ printf '%s:' $$@; sed -n 's/^S .* "\([^/"][^"]*\)"$$$$/ \1/p' \
@@ -121,8 +136,8 @@ coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS))
 # Make starts a run only on a later pass over the goals than the pass that started its
 # build, so the runs of the 128-array binary, the longest of all, go through a make of
 # their own that starts them as soon as that binary is built. It shares the job slots.
-LONG_TESTS    := sys128_fair% sys128% sys_fair% sched top_detect sys_mission sys_progress \
-                 top_mission tile_d4096_w144 sys_%
+LONG_TESTS    := sys128_fair% sys128% sys_regs sys_fair% sys_mission sys_sched top_detect sched \
+                 top_mission sys_progress sys_%
 uniq          = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 ORDERED_TESTS := $(call uniq,$(foreach pattern,$(LONG_TESTS) %,$(filter $(pattern),$(TESTS))))
 FULL_TESTS    := $(foreach name,$(ORDERED_TESTS),\
@@ -138,7 +153,7 @@ test: tools-check test-full $(addprefix test-,$(filter-out $(FULL_TESTS),$(ORDER
 
 # Formal proofs of the wrapper
 formal:
-	$(MAKE) -C formal FORMAL_BUILD=$(abspath $(BUILD))/formal
+	$(LOW) $(MAKE) -C formal FORMAL_BUILD=$(abspath $(BUILD))/formal
 
 # Outside CI
 model:
@@ -164,7 +179,8 @@ MUTANT_IDS  := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 define obm_mutant
 .PHONY: mutant-$(1)
 mutant-$(1): $$(TEST_BINARY_$(2))
-	@python3 scripts/mutants.py run --only $(1) --build $(BUILD)/mutants --jobs 1 --build-jobs $(JOBS)
+	@$(LOW) python3 scripts/mutants.py run --only $(1) --build $(BUILD)/mutants --jobs 1 \
+	  --build-jobs $(JOBS)
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call obm_mutant,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))

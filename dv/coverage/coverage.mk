@@ -1,11 +1,12 @@
 # Coverage of the RTL over the tests that build it
 
 # Every build of these tests counts lines and the test plan's cover points. Tests that
-# build no RTL are left out, and so are the 128-array system builds and the fairness
-# build, because the counters make their long runs two to three times slower and they
-# reach nothing that the other builds miss.
+# build no RTL are left out. So are the 128-array system builds, the main system build
+# that the fairness runs share and the fault detection build, because the counters make
+# their long runs two to three times slower and the merged figures are the same without
+# them.
 COVERAGE_PATTERNS := wrapper tile_% signature net_% sched regs% sys_% top_%
-COVERAGE_EXCLUDE  := sys_header top_model sys_fair_%
+COVERAGE_EXCLUDE  := sys_header top_model sys_regs top_detect
 COVER_FILES       := dv/coverage/obm_cover.vlt dv/coverage/obm_cover.sv
 COVER_FLAGS       := --coverage-line --coverage-user $(COVER_FILES)
 

@@ -18,16 +18,14 @@ endef
 $(eval $(call obm_sys_run,sys_collide,$(SYS_RUN) +test=collide +watchdog=400000))
 $(eval $(call obm_sys_run,sys_sched,$(SYS_RUN) +test=sched +watchdog=1000000))
 $(eval $(call obm_sys_run,sys_mission,$(SYS_RUN) +test=mission +watchdog=1000000))
-# Fairness runs on their own build without coverage, which would triple their time
-$(eval $(call obm_test,sys_fair_w8,obm_sys_tb,$(SYS_FILES) -GBUILD=0,$(SYS_RUN) +test=fair_w8 +watchdog=2200000))
-$(eval $(call obm_run,sys_fair_mix1,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix1 +watchdog=2200000))
-$(eval $(call obm_run,sys_fair_mix2,$(BUILD)/sys_fair_w8/Vobm_sys_tb,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
+$(eval $(call obm_sys_run,sys_fair_w8,$(SYS_RUN) +test=fair_w8 +watchdog=2200000))
+$(eval $(call obm_sys_run,sys_fair_mix1,$(SYS_RUN) +test=fair_mix1 +watchdog=2200000))
+$(eval $(call obm_sys_run,sys_fair_mix2,$(SYS_RUN) +test=fair_mix2 +watchdog=2200000))
 
-# Full build of 128 arrays, radix 4, and its further tests. Its per-cycle code is compiled
-# at -O2, which ran a 100,000-cycle window about a fifth faster side by side and costs about
-# eight more CPU minutes of build. In a full run on 2 cores each 2,000,000-cycle run took
-# 1,370 s, against about 1,430 s at -O1.
-$(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
+# Full build of 128 arrays, radix 4, and its further tests. Its per-cycle code stays at
+# -O1: at -O2 the build took about 700 more CPU seconds and a 40,000-cycle window ran no
+# faster side by side.
+$(eval $(call obm_test,sys128,obm_sys_tb,$(SYS_FILES) -GBUILD=3,$(SYS_RUN) +test=fair_cap1 +watchdog=2000000))
 
 # $(1) name, $(2) run arguments
 define obm_sys128_run
