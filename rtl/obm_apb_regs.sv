@@ -49,9 +49,15 @@ module obm_apb_regs
 
   // Limit a weight or cap field to 1..16
   function automatic logic [4:0] clamp_1_16(logic [4:0] value);
-    if (value == '0) return 5'd1;
-    if (value > CAP_MAX) return CAP_MAX;
-    return value;
+    logic [4:0] result;
+    if (value == '0) begin
+      result = 5'd1;
+    end else if (value > CAP_MAX) begin
+      result = CAP_MAX;
+    end else begin
+      result = value;
+    end
+    return result;
   endfunction
 
   // Format an array status word

@@ -93,23 +93,30 @@ module obm_march_seq
   endfunction
 
   function automatic phase_e first_phase(elem_e elem, logic extended);
-    if (!elem_scan2(elem)) return PH_READ;
-    return extended ? PH_EXTRA : PH_FETCH;
+    phase_e result;
+    if (!elem_scan2(elem)) begin
+      result = PH_READ;
+    end else begin
+      result = extended ? PH_EXTRA : PH_FETCH;
+    end
+    return result;
   endfunction
 
   function automatic obm_sig_e elem_sig(elem_e elem);
+    obm_sig_e result;
     unique case (elem)
-      EL_M1_SCAN1: return SIG_S1;
-      EL_M1_SCAN2: return SIG_S1B;
-      EL_M2_SCAN1: return SIG_S2;
-      EL_M2_SCAN2: return SIG_S2B;
-      EL_M3:       return SIG_S3;
-      EL_M4_SCAN1: return SIG_S4;
-      EL_M4_SCAN2: return SIG_S4B;
-      EL_M5_SCAN1: return SIG_S5;
-      EL_M5_SCAN2: return SIG_S5B;
-      default:     return SIG_S6;
+      EL_M1_SCAN1: result = SIG_S1;
+      EL_M1_SCAN2: result = SIG_S1B;
+      EL_M2_SCAN1: result = SIG_S2;
+      EL_M2_SCAN2: result = SIG_S2B;
+      EL_M3:       result = SIG_S3;
+      EL_M4_SCAN1: result = SIG_S4;
+      EL_M4_SCAN2: result = SIG_S4B;
+      EL_M5_SCAN1: result = SIG_S5;
+      EL_M5_SCAN2: result = SIG_S5B;
+      default:     result = SIG_S6;
     endcase
+    return result;
   endfunction
 
   function automatic logic at_end(elem_e elem, logic [AW-1:0] word_addr);
