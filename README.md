@@ -13,9 +13,7 @@ of multiple embedded memory arrays (IEEE Transactions on Computer-Aided Design,
 
 This is release 1.0. Every feature is built, the reduced build is laid out
 with every sign-off figure met, and the gate-level tests pass on its synthesized
-and routed netlists. No data corruption or hang is known. The 128-array
-synthesis was last run on an earlier revision, so its figures below are from
-that revision (see Known issues).
+and routed netlists. No data corruption or hang is known.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -73,7 +71,7 @@ It runs these targets, which you can also run alone:
 | `make elab` | Yosys reads the whole design on every build option and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits |
 | `make coverage` | merges the line, branch and cover-point data that the test runs wrote, against the exclusions in dv/coverage/exclusions.txt, and fails on a test-plan or checker cover point that is never reached |
-| `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv (deliberate test bugs) to a copy of the tree and runs the test that must catch it, or proves it equivalent with eqy |
+| `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv (deliberate test bugs) to a copy of the tree and runs the test that must catch it, or proves it equivalent with its Yosys script in dv/mutants/equiv |
 
 Every test binary is built once. The builds that reach RTL lines count
 coverage, so `make coverage` only merges what `make test` left behind. The
@@ -105,8 +103,12 @@ RAM mapping with the project's own simulation models of the fakeram7 macros.
 ## Measured results
 
 Each figure below was printed by the make target in its row, on fixed seeds.
-The layout and gate-level figures are of the RTL of this release. The `make synth`
-figures are of the revision before the per-bank gating of the ASAP7 RAM mapping.
+The layout, gate-level and `make synth` figures were measured on the RTL before
+three functions of obm_apb_regs.sv and obm_march_seq.sv were rewritten with a
+single exit, so that line coverage counts their arms. Eqy proved both modules
+equivalent to their earlier versions: the register file at its default
+parameters, at FAIL_LOG_EN = 0 and at EXTENDED_EN = FORCED_SLOT_EN = 0, and
+the sequencer at depths 64, 100 and 4,096 and without the extension.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -120,7 +122,7 @@ figures are of the revision before the per-bank gating of the ASAP7 RAM mapping.
 | domain shares, 128 arrays, weights 8, 1, 7, 5, 6, 4, 3, 2, cap 4, saturated, 2,000,000 cycles | within 5 points of 22.22, 2.78, 19.44, 13.89, 16.67, 11.11, 8.33, 5.56 % | 22.20, 2.78, 19.46, 13.88, 16.67, 11.12, 8.33, 5.56 % (model within 0.03 points) | `make test-sys128_fair_cap4` |
 | same at cap 16 | same | 22.21, 2.78, 19.44, 13.91, 16.67, 11.11, 8.33, 5.56 % (model within 0.03 points) | `make test-sys128_fair_cap16` |
 | most arrays in flight, counted from START to the terminal event at the tree root | the cap | 4 at cap 4, 16 at cap 16, 1 at cap 1 | `make test-sys128_fair_cap4`, `-cap16`, `make test-sys128` |
-| domain shares, one array per domain, weights 16 and 1 at cap 1, three mixes at cap 2 and 3, domains 6 and 7 without arrays | within 5 points of the scheduler model | 92.16 % and 7.84 % against 92.28 % and 7.72 % at cap 1, every share within 0.3 points | `make test-top_domain_weights`, `make test-top_domain_sched` |
+| domain shares, one array per domain, weights 16 and 1 at cap 1, three mixes at cap 2 and 3, domains 2 and 6 without arrays | within 5 points of the scheduler model | 92.16 % and 7.84 % against 92.28 % and 7.72 % at cap 1, every share within 0.3 points | `make test-top_domain_weights`, `make test-top_domain_sched` |
 | bist reset with 16 dirty maps at cap 16, 128 arrays | 16 RESTORING, each ends ABORTED (bist reset), at most 16 in flight, no START in the settle window (288 cycles) | as specified, first START 455 cycles after release | `make test-sys128_restore` |
 | terminal events per START at the tree root, 128 arrays, disables with every slot full | exactly one | exactly one (162 STARTs over eight rounds), every map clean, every word holds its last mission-written value | `make test-sys128_disable` |
 | single SAF, TF and different-word CFst and CFid detected | at least 99 % of 5,000 | 100.00 % (5,000 of 5,000) | `make test-top_detect` |
@@ -132,10 +134,10 @@ figures are of the revision before the per-bank gating of the ASAP7 RAM mapping.
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 1 proved equivalent with eqy (M18), 2 waived (M10, M16), 0 survived (M17 on its corrected line in a second run) | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,017 of 1,019), 99.7 % branches (372 of 373), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
 | `make ci` wall time on a clean clone | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 95 min 19 s on 2 cores (`taskset -c 0,1 bash .ci/run`), a miss. The 8-core run did not finish before this release (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
-| worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | -27.4 ps in to register (36 macro write enables of one 3,000-word array), +282 ps register to register, +740 ps register to output, on an earlier revision (see known issues) | `make synth` |
-| worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data, +85 ps in to register, +25 ps register to output, same revision | `make synth` |
-| cells, flops and macros, 128 arrays | reported | 734,394 cells, 123,525 flops, 669 fakeram7 macros, same revision | `make synth` |
-| flops per tile, without RAM storage | about 4W + 135 | 199 at W = 8 (budget 167), 769 at W = 144 (budget 711), every tile over, same revision | `make synth` |
+| worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
+| worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
+| cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
+| flops per tile, without RAM storage | about 4W + 135 | 200 at W = 8 (budget 167), 769 at W = 144 (budget 711), every tile over | `make synth` |
 | cells of the reduced 4-array build | 40,000 or fewer for one layout run | 37,481 cells, 6,302 flops | `make pnr` (synthesis step) |
 | controller of the reduced build, kept per unit | reported | 25,255 cells (scheduler 12,204, fail log 4,854, APB registers 4,828, results 3,367), measured on the revision before the blank cycles after a terminal event | `make -C syn synth-units` |
 | routed reduced build, 4 arrays | every net routed, no router DRC violation | 0 of 38,065 nets unrouted, 0 DRC and 0 antenna violations, 39,969 standard cells and 2 macros on 6,268 um^2 (37 % utilization) | `make pnr` |
@@ -167,15 +169,14 @@ cells.
 
 ## Known issues
 
-- `make synth` has not been rerun at 128 arrays since the per-bank gating of the ASAP7 RAM mapping, the leaner scheduler and the leaf change. Its last run missed 2.604 ns by 27.4 ps in to register at the slow corner before placement: the mission request of a 3,000-word array reached the write enables of its 36 fakeram7 macros through one unbuffered gate (180 fF, 1,183 ps). The mapping now gates the write enable and word address per bank, as it already gated the chip enable, and a 4-array trial build of the deepest shapes measured +659 ps after that change against +112 ps before. One full run takes about 2 h 20 min and did not fit beside the layout run. The same run showed -1.5 ps hold slack at the fast corner before clock-tree synthesis and hold repair.
-- Every tile is above the plan's flop budget of about 4W + 135 (199 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf 73 before synthesis merges its configuration registers across tiles.
+- `make synth` at 128 arrays misses its hold target before placement by 1.5 ps at the fast corner: a register drives the write data of a 256x34 fakeram7 macro through too little delay (68.5 ps against the macro's 70 ps hold time). The target is checked on the netlist before clock-tree synthesis and hold repair, which add the buffer such a path needs. The routed reduced build, where hold is repaired, meets hold with +15.2 ps. The full run took 1 h 39 min (NUM_CORES=2).
+- Every tile is above the plan's flop budget of about 4W + 135 (200 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf 73 before synthesis merges its configuration registers across tiles.
 - `make ci` misses both of its time limits. On a clean clone, `taskset -c 0,1 bash .ci/run` took 95 min 19 s against 90 minutes, with every target run. That run failed on one mutant row, whose line number the scheduler fix had moved. The corrected row (M17) was caught in a second run. A run on all 8 cores (`bash .ci/run` on a clean clone of the same tree) did not finish before this release. Its 128-array binary, compiled at -O2, was ready after 14 min 25 s. The two 2,000,000-cycle runs that follow take about 23 min each, so that run will take about 37 minutes against the 30-minute aim. Most of the CPU goes to about 40 Verilator builds, most with coverage counters, and to the 30 mutant jobs. These steps could shorten it: compile the builds whose runs take seconds at -O0, let Verilator's C++ make share make's job slots, and drop coverage from builds that reach nothing new. Moving the 128-array binary back to -O1 would also shorten the 8-core critical path.
-- Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutant M16 (an extra iteration in the lowest-set-bit tree) is waived as equivalent: a Yosys SAT miter of the mutated module against the original proves it, but eqy's partition step did not finish on it. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place. M06 was redrawn on the leaf's decode line after the leaf began to compare the array number on the way in.
-- Verilator 5.052 counts 0 for an `if` or `case` arm that ends in a `return` inside a function, so the CAP and WEIGHT clamps of `obm_apb_regs.sv` (lines 52 and 53) and the march position functions of `obm_march_seq.sv` (lines 96 and 100 to 113) are excluded from line coverage. The cover points that show their values (CAP and WEIGHT 0 and above 16, every phase and compare point) are hit. Rewriting those functions with one exit would let the lines count.
-- The 32-bit RUN_COUNT, ABORT_COUNT and FAIL_COUNT counters saturate at 0xFFFF_FFFF. The results checker asserts it, but no test drives a counter that far.
+- Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutants M16 and M18 are equivalent to the design, and `make mutants` proves both with Yosys: M16 by induction on a miter of the outputs at the eight array counts the project builds, because the extra iteration writes tree entries that no output reads, and M18 with equiv_simple over every register, at the default parameters only. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place. M06 was redrawn on the leaf's decode line after the leaf began to compare the array number on the way in, and M04 on the same condition of `first_phase` after that function was given a single exit.
+- The saturation of the 32-bit RUN_COUNT, ABORT_COUNT and FAIL_COUNT counters and of CONSEC_ABORTS is tested only in the register unit bench (`make test-regs`), which preloads one counter of each kind a few counts below its top by a hierarchical write and then counts up with real events.
 - The RESTORING decode in `obm_scheduler.sv` still skips an array that is in flight or started in the same cycle. The settle window rules out both, and the controller checker now asserts that neither happens, so the guard is defensive only.
 - The 128-array tests run one seed each. The scheduler model's tree delay (2 + 2 x levels cycles) is an estimate, and the status test compares the first sixteen decisions per domain within one, because tie-breaking depends on decision timing.
-- The top-level tests of domains without arrays run on a build whose empty domains are 6 and 7. An empty domain between two populated ones is not built, and the in-flight sum was only sampled while the count sat at the cap.
+- The top-level tests of domains without arrays run on a build whose empty domains are 2 and 6, between populated ones. No top-level build leaves the last domain empty. The in-flight sums are checked exactly only in cycles with no START or terminal event nearby, because the RAM ports do not show those cycles. While a run starts or ends, the register reads are only bounded.
 - The tile testbench still reads a few internal signals by hierarchical name, for checks of internal timing that the ports do not show (DR-3, DR-20, DR-21 and the abort race).
 - The reference model's restore order assumes no mission write to the edge word during the restore. The tests that make such writes check access counts and memory contents only.
 - A port that is never idle with a queuing master cannot be given a forced slot, because of the backlog-drain rule. A restore there parks (PARKED) and resumes at the next START, as specified.
