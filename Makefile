@@ -113,7 +113,7 @@ $(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
 $(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(COVER_FILES))
 	@mkdir -p $(BUILD)/$(1)
 	@echo "build: $(1)"
-	@$(call obm_low,$$@) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
+	@$(call obm_low,$(BUILD)/$(1)/V$(2)) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
 	  $(if $(call obm_covered,$(1)),$(COVER_FLAGS)) \
 	  --Mdir $(BUILD)/$(1) --top-module $(2) $(3) $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) \
 	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
