@@ -44,10 +44,11 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
 QUICK_BUILDS := formal_sim% net_% ram regs% signature tile_% top_model wrapper sys_options
 obm_quick     = $(if $(filter $(QUICK_BUILDS),$(1)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
 
-# Run every job below the 128-array build and its runs at a lower priority, because that
-# chain is the longest and sets the wall time on a machine with cores to spare
+# The 128-array build and its runs are the longest chain and set the wall time on a machine
+# with cores to spare. Its C++ compile leaves make's job server, which would otherwise hand
+# it one slot at a time among the other builds, and every other job runs at a lower priority.
 LOW     := nice -n 10
-obm_low  = $(if $(filter $(BUILD)/sys128/%,$(1)),,$(LOW))
+obm_low  = $(if $(filter $(BUILD)/sys128/%,$(1)),MAKEFLAGS=,$(LOW))
 
 # Extra run arguments for every test, such as +stop_on_error for the mutant jobs
 RUN_FLAGS ?=
