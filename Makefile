@@ -136,7 +136,9 @@ coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS))
 # Start the longest chains of build and run first, so that make -j2 ends on short jobs.
 # Make starts a run only on a later pass over the goals than the pass that started its
 # build, so the runs of the 128-array binary, the longest of all, go through a make of
-# their own that starts them as soon as that binary is built. It shares the job slots.
+# their own that starts them as soon as that binary is built. That make has job slots of
+# its own, because in the shared pool its two 2,000,000-cycle runs waited for slots held
+# by lower-priority builds and started ten minutes apart.
 LONG_TESTS    := sys128_fair% sys128% sys_regs sys_fair% sys_mission sys_sched top_detect sched \
                  top_mission sys_progress sys_%
 uniq          = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
@@ -146,7 +148,8 @@ FULL_TESTS    := $(foreach name,$(ORDERED_TESTS),\
 
 .PHONY: test-full
 test-full:
-	+@$(MAKE) --no-print-directory $(addprefix test-,$(FULL_TESTS))
+	@MAKEFLAGS='$(filter-out -j% --jobserver%,$(MAKEFLAGS))' $(MAKE) --no-print-directory \
+	  -j$(JOBS) $(addprefix test-,$(FULL_TESTS))
 
 test: tools-check test-full $(addprefix test-,$(filter-out $(FULL_TESTS),$(ORDERED_TESTS)))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
