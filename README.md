@@ -11,7 +11,7 @@ per domain. The method follows the TRSMarch paper on parallel transparent BIST
 of multiple embedded memory arrays (IEEE Transactions on Computer-Aided Design,
 2002), without its bit-serial scan chain and without its global MISR.
 
-This is release 1.0. Every feature is built, the reduced build is laid out
+This is release 1.1. Every feature is built, the reduced build is laid out
 with every sign-off figure met, and the gate-level tests pass on its synthesized
 and routed netlists. No data corruption or hang is known.
 
@@ -75,10 +75,14 @@ It runs these targets, which you can also run alone:
 
 Every test binary is built once. The builds that reach RTL lines count
 coverage, so `make coverage` only merges what `make test` left behind. The
-128-array builds and the fairness build are left uncovered, because the
-counters slow their long runs two to three times and they reach nothing the
-other builds miss. The tests of the 128-array binary run under a make of their
-own, which starts its two 2,000,000-cycle runs as soon as the binary is built.
+128-array builds, the main system build and the fault detection build are left
+uncovered, because the counters slow their long runs two to three times and
+the merged figures are the same without them. The fairness runs of 18 arrays
+share the main system binary. Builds whose runs take seconds compile their C++
+at -O0, the others at -O1. The tests of the 128-array binary run under a make
+of their own, with job slots of its own, which starts its two 2,000,000-cycle
+runs as soon as the binary is built, and every other job runs at a lower
+priority. A mutant's test stops at its first error (`+stop_on_error`).
 
 Outside the continuous integration (FLOW_HOME must point at the OpenROAD flow):
 
@@ -131,9 +135,9 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | read faults detected in extended runs (40 of each) | reported | RDF, DRDF, IRF, RRF, CFrd, CFir, CFds 100 %, CFrr 82.5 % | `make test-top_detect` |
 | reads and writes per run at n = 64, 100, 128 and 4,096 | 10n and 4n base, 14n and 4n extended | exact | `make test-top_mission`, `make test-tile_d4096_w144` |
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
-| one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 1 proved equivalent with eqy (M18), 2 waived (M10, M16), 0 survived (M17 on its corrected line in a second run) | `make mutants` |
-| RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,017 of 1,019), 99.7 % branches (372 of 373), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 95 min 19 s on 2 cores (`taskset -c 0,1 bash .ci/run`), a miss. The 8-core run did not finish before this release (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
+| one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
+| RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
+| `make ci` wall time on a clean clone | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 27 min 06 s on 6 of the 8 cores (`taskset -c 2-7 bash .ci/run`, beside the 2-core run), every target met. On 2 cores 95 min 19 s on the tree of release 1.0, a miss. The 2-core run of this tree did not finish before this release (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -171,7 +175,7 @@ cells.
 
 - `make synth` at 128 arrays misses its hold target before placement by 1.5 ps at the fast corner: a register drives the write data of a 256x34 fakeram7 macro through too little delay (68.5 ps against the macro's 70 ps hold time). The target is checked on the netlist before clock-tree synthesis and hold repair, which add the buffer such a path needs. The routed reduced build, where hold is repaired, meets hold with +15.2 ps. The full run took 1 h 39 min (NUM_CORES=2).
 - Every tile is above the plan's flop budget of about 4W + 135 (200 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf 73 before synthesis merges its configuration registers across tiles.
-- `make ci` misses both of its time limits. On a clean clone, `taskset -c 0,1 bash .ci/run` took 95 min 19 s against 90 minutes, with every target run. That run failed on one mutant row, whose line number the scheduler fix had moved. The corrected row (M17) was caught in a second run. A run on all 8 cores (`bash .ci/run` on a clean clone of the same tree) did not finish before this release. Its 128-array binary, compiled at -O2, was ready after 14 min 25 s. The two 2,000,000-cycle runs that follow take about 23 min each, so that run will take about 37 minutes against the 30-minute aim. Most of the CPU goes to about 40 Verilator builds, most with coverage counters, and to the 30 mutant jobs. These steps could shorten it: compile the builds whose runs take seconds at -O0, let Verilator's C++ make share make's job slots, and drop coverage from builds that reach nothing new. Moving the 128-array binary back to -O1 would also shorten the 8-core critical path.
+- `make ci` misses its 2-core limit. The best 2-core figure is 95 min 19 s (`taskset -c 0,1 bash .ci/run` on a clean clone of the release 1.0 tree). The 2-core run of this tree was started on a clean clone beside the 6-core run, on the revision before the 128-array runs got job slots of their own, and had not finished when this release was made. The 6-core run's load slowed its two 2,000,000-cycle runs to 1,726 and 1,378 CPU seconds, against 1,220 and 1,245 s in the 6-core run, and in the two job slots of `make -j2` those runs held both slots for about 35 minutes, so the builds of the other tests waited. The 8-core aim is met: the whole run took 27 min 06 s on 6 of the 8 cores. A profile of the release 1.0 tree under `make -j8 -k ci` counted 10,829 CPU seconds: 5,678 in Verilator builds, 3,724 in test runs and 1,365 in mutant jobs. This release cuts it with -O0 for the builds whose runs take seconds (the wrapper and tile builds went from 319 to 149 CPU s), -O1 for the 128-array build (about 700 CPU s less, and no slower to run), one system build fewer, the first-error stop for mutant tests and Yosys proofs for M16 and M18 (the eqy proof of M18 took 410 CPU s). Verilator's multithreading was tried on the 128-array build and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 - Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutants M16 and M18 are equivalent to the design, and `make mutants` proves both with Yosys: M16 by induction on a miter of the outputs at the eight array counts the project builds, because the extra iteration writes tree entries that no output reads, and M18 with equiv_simple over every register, at the default parameters only. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place. M06 was redrawn on the leaf's decode line after the leaf began to compare the array number on the way in, and M04 on the same condition of `first_phase` after that function was given a single exit.
 - The saturation of the 32-bit RUN_COUNT, ABORT_COUNT and FAIL_COUNT counters and of CONSEC_ABORTS is tested only in the register unit bench (`make test-regs`), which preloads one counter of each kind a few counts below its top by a hierarchical write and then counts up with real events.
 - The RESTORING decode in `obm_scheduler.sv` still skips an array that is in flight or started in the same cycle. The settle window rules out both, and the controller checker now asserts that neither happens, so the guard is defensive only.
@@ -182,4 +186,3 @@ cells.
 - A port that is never idle with a queuing master cannot be given a forced slot, because of the backlog-drain rule. A restore there parks (PARKED) and resumes at the next START, as specified.
 - In base runs the read-coupling faults are caught less often (CFrd 27.5 %, CFir 57.5 %, CFrr 72.5 %, RRF 90 %), because the extension is what targets them. CFrr in extended runs is 82.5 %.
 - The gate-level tests have no SDF timing. The flop models are given a 10 ps clock-to-output delay at build time, because the PDK's models have none once their specify blocks are dropped, and a flop feeding a flop directly then races in simulation. Without it the test fails on the synthesized netlist: the command register's array bits reach the tree node one edge early and every START decodes as array 0.
-- A Verilator build passes its own -j to the C++ make outside the jobserver, so `make -jN` can run more compile jobs than N while several builds overlap.
