@@ -78,13 +78,7 @@ class obm_apb_host;
   function automatic void error(string text);
     errors++;
     $display("[%0t] %s ERROR: %s", $time, name, text);
-
-    // Stop at once under +stop_on_error. The host reads the switch itself because the
-    // register testbench is built without obm_tb_pkg.
-    if ($test$plusargs("stop_on_error")) begin
-      $display("TEST FAILED: %s, stopped at %0t", name, $time);
-      $fatal(1, "stopped at the first error (+stop_on_error)");
-    end
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %s, stopped at %0t", name, $time));
   endfunction
 
   // One transfer; waits counts access-phase cycles with PREADY low

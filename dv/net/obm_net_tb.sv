@@ -94,12 +94,8 @@ module obm_net_tb;
   task automatic fail(string reason);
     errors++;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, reason);
-
-    // Stop at once under +stop_on_error, read here because obm_tb_pkg is not built in
-    if ($test$plusargs("stop_on_error")) begin
-      $display("TEST FAILED: obm_net %0d errors, stopped at cycle %0d", errors, cycle);
-      $fatal(1, "stopped at the first error (+stop_on_error)");
-    end
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: obm_net %0d errors, stopped at cycle %0d",
+                                        errors, cycle));
   endtask
 
   // One tb step per cycle, at the falling edge

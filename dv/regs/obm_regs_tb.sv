@@ -62,12 +62,8 @@ module obm_regs_tb
   function automatic void fail(string text);
     errors++;
     $display("[%0t] ERROR: %s", $time, text);
-
-    // Stop at once under +stop_on_error, read here because obm_tb_pkg is not built in
-    if ($test$plusargs("stop_on_error")) begin
-      $display("TEST FAILED: %0d errors, stopped at cycle %0d", errors, cycle);
-      $fatal(1, "stopped at the first error (+stop_on_error)");
-    end
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %0d errors, stopped at cycle %0d", errors,
+                                        cycle));
   endfunction
 
   function automatic logic [15:0] dom_reg(int unsigned d, logic [11:0] offset);

@@ -132,12 +132,7 @@ module obm_sched_tb;
   task automatic fail(string reason);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
-
-    // Stop at once under +stop_on_error, read here because obm_tb_pkg is not built in
-    if ($test$plusargs("stop_on_error")) begin
-      $display("TEST FAILED: obm_scheduler, stopped at cycle %0d", cycle);
-      $fatal(1, "stopped at the first error (+stop_on_error)");
-    end
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: obm_scheduler, stopped at cycle %0d", cycle));
   endtask
 
   function automatic snapshot_t take_snapshot();
