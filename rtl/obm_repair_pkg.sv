@@ -64,6 +64,15 @@ package obm_repair_pkg;
     return total;
   endfunction
 
+  // Table rows and address width, at least two rows so that one memory still has an address
+  function automatic int unsigned obr_table_depth(int unsigned num_mems);
+    return num_mems < 2 ? 2 : num_mems;
+  endfunction
+
+  function automatic int unsigned obr_table_aw(int unsigned num_mems);
+    return obr_log2(obr_table_depth(num_mems));
+  endfunction
+
   function automatic int unsigned obr_max_width(obr_geom_table_t geom, int unsigned num_mems);
     int unsigned widest = OBR_MIN_WIDTH;
     for (int unsigned k = 0; k < num_mems; k++) begin
