@@ -30,6 +30,15 @@ BUILD_OPTIONS := default \
                  -GFORCED_SLOT_EN=0 \
                  -GFAIL_LOG_EN=0
 
+# Repair block lists and its build options for lint and elab
+REPAIR_F       := rtl/obm_repair.f
+REPAIR_CHK_F   := rtl/obm_repair_chk.f
+REPAIR_VLT     := rtl/obm_repair_lint.vlt
+REPAIR_TOP     := obm_repair_top
+REPAIR_OPTIONS := default \
+                  -GNUM_MEMS=1 \
+                  -GNUM_MEMS=128
+
 SIM_VLT  := dv/common/obm_sim.vlt
 VL_FLAGS := --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
             rtl/lint.vlt $(SIM_VLT)
@@ -54,6 +63,7 @@ obm_low  = $(if $(filter $(BUILD)/sys128/%,$(1)),MAKEFLAGS=,$(LOW))
 RUN_FLAGS ?=
 
 TESTS :=
+REGRESS_TESTS :=
 
 .PHONY: all ci lint test elab formal model synth pnr pnr-report mutants clean tools-check
 all: lint test elab
@@ -72,6 +82,14 @@ lint: tools-check
 	  echo "lint: slang $(TOP) $$opt"; \
 	  $(SLANG) -q -f $(RTL_F) -f $(RAM_F) -f $(CHK_F) --top $(TOP) $$g; \
 	done
+	@for opt in $(REPAIR_OPTIONS); do \
+	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
+	  echo "lint: verilator $(REPAIR_TOP) $$opt"; \
+	  $(VERILATOR) --lint-only -Wall $(REPAIR_VLT) -f $(REPAIR_F) -f $(RAM_F) -f $(REPAIR_CHK_F) \
+	    --top-module $(REPAIR_TOP) $$g; \
+	  echo "lint: slang $(REPAIR_TOP) $$opt"; \
+	  $(SLANG) -q -f $(REPAIR_F) -f $(RAM_F) -f $(REPAIR_CHK_F) --top $(REPAIR_TOP) $$g; \
+	done
 
 # Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
 elab: tools-check
@@ -82,6 +100,15 @@ elab: tools-check
 	  files=$$(cat $(RTL_F) $(RAM_F) | grep -v '^\s*//' | grep -v '^\s*$$' | tr '\n' ' '); \
 	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang $$files --top $(TOP) $$g; \
 	    hierarchy -check -top $(TOP); proc; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert"; \
+	done
+	@for opt in $(REPAIR_OPTIONS); do \
+	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
+	  echo "elab: yosys $(REPAIR_TOP) $$opt"; \
+	  files=$$(cat $(REPAIR_F) $(RAM_F) | grep -v '^\s*//' | grep -v '^\s*$$' | tr '\n' ' '); \
+	  $(YOSYS) -q -l $(BUILD)/elab/yosys_repair.log -p "read_slang $$files --top $(REPAIR_TOP) $$g; \
+	    hierarchy -check -top $(REPAIR_TOP); proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert"; \
 	done
@@ -96,7 +123,8 @@ elab: tools-check
 define obm_run
 TESTS += $(1)
 TEST_BINARY_$(1) := $(2)
-COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$(1))
+COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter repair%,$(1)),,$(1)))
+REPAIR_COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter repair%,$(1)),$(1)))
 test-$(1): $(2)
 	@mkdir -p $(BUILD)/$(1)
 	@rm -f $(BUILD)/$(1)/coverage.dat
@@ -111,11 +139,11 @@ endef
 # $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
 define obm_test
 $(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
-$(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(COVER_FILES))
+$(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(call obm_cover_files,$(1)))
 	@mkdir -p $(BUILD)/$(1)
 	@echo "build: $(1)"
 	@$(call obm_low,$(BUILD)/$(1)/V$(2)) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
-	  $(if $(call obm_covered,$(1)),$(COVER_FLAGS)) \
+	  $(if $(call obm_covered,$(1)),$(call obm_cover_flags,$(1))) \
 	  --Mdir $(BUILD)/$(1) --top-module $(2) $(3) $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) \
 	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 	@{ printf '%s:' $$@; sed -n 's/^S .* "\([^/"][^"]*\)"$$$$/ \1/p' \
@@ -129,9 +157,13 @@ include dv/coverage/coverage.mk
 
 # Coverage: merge the data files that the covered runs wrote
 .PHONY: coverage
-coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS))
+coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS) $(REPAIR_COVERAGE_TESTS))
 	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
 	  --cover dv/coverage/obm_cover.sv --target 90 $(COVERAGE_TESTS)
+	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
+	  --cover dv/coverage/obm_repair_cover.sv --target 90 --lists rtl/obm_repair.f \
+	  rtl/obm_ram_generic.f --checkers rtl/obm_repair_chk.f --out coverage_repair \
+	  --prefix repair_ $(REPAIR_COVERAGE_TESTS)
 
 # Start the longest chains of build and run first, so that make -j2 ends on short jobs.
 # Make starts a run only on a later pass over the goals than the pass that started its
@@ -154,6 +186,11 @@ test-full:
 test: tools-check test-full $(addprefix test-,$(filter-out $(FULL_TESTS),$(ORDERED_TESTS)))
 	@[ -n "$(TESTS)" ] || { echo "no tests registered"; exit 1; }
 	@echo "all tests passed: $(TESTS)"
+
+# Long runs outside make test and CI
+.PHONY: regress
+regress: tools-check $(addprefix test-,$(REGRESS_TESTS))
+	@echo "all regression runs passed: $(REGRESS_TESTS)"
 
 # Formal proofs of the wrapper
 formal:

@@ -74,12 +74,23 @@ def source_lines(fields):
     return lines
 
 
+# Files of the design under measure and of its bound checkers, filled from the file lists
+DESIGN_FILES = set()
+CHECKER_FILES = set()
+
+
+def read_list(path):
+    with open(path) as handle:
+        return [line.strip() for line in handle
+                if line.strip() and not line.strip().startswith("//")]
+
+
 def is_rtl(path):
-    return path.startswith("rtl/") and path.endswith(".sv") and not path.endswith("_chk.sv")
+    return path in DESIGN_FILES and not path.endswith("_chk.sv")
 
 
 def is_checker(path):
-    return path.startswith("rtl/") and path.endswith("_chk.sv")
+    return path in CHECKER_FILES
 
 
 def read_exclusions(path):
@@ -146,11 +157,18 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover", required=True)
     parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--lists", nargs="+", default=["rtl/obm.f", "rtl/obm_ram_generic.f"])
+    parser.add_argument("--checkers", default="rtl/obm_chk.f")
+    parser.add_argument("--out", default="coverage")
+    parser.add_argument("--prefix", default="")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
+    for file_list in args.lists:
+        DESIGN_FILES.update(read_list(file_list))
+    CHECKER_FILES.update(read_list(args.checkers))
 
     build = os.path.abspath(args.build)
-    out = os.path.join(build, "coverage")
+    out = os.path.join(build, args.out)
     os.makedirs(out, exist_ok=True)
     failures = []
 
@@ -205,12 +223,7 @@ def main():
               f" {branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
 
     # Check that every RTL file with logic was measured
-    listed = []
-    for file_list in ("rtl/obm.f", "rtl/obm_ram_generic.f"):
-        with open(file_list) as handle:
-            listed += [line.strip() for line in handle
-                       if line.strip() and not line.startswith("//")]
-    for path in listed:
+    for path in sorted(DESIGN_FILES):
         if not is_rtl(path):
             continue
         with open(path) as handle:
@@ -287,10 +300,10 @@ def main():
             failures.append(f"{where}: {path}:{first}-{last} holds no checker cover point "
                             "of these tests")
 
-    print(f"FIGURE coverage_line {line_pct:.1f} target {args.target:g}")
-    print(f"FIGURE coverage_branch {branch_pct:.1f} target {args.target:g}")
-    print(f"FIGURE cover_points_missed {len(missed)} target 0")
-    print(f"FIGURE checker_cover_points_missed {len(checker_missed)} target 0")
+    print(f"FIGURE {args.prefix}coverage_line {line_pct:.1f} target {args.target:g}")
+    print(f"FIGURE {args.prefix}coverage_branch {branch_pct:.1f} target {args.target:g}")
+    print(f"FIGURE {args.prefix}cover_points_missed {len(missed)} target 0")
+    print(f"FIGURE {args.prefix}checker_cover_points_missed {len(checker_missed)} target 0")
 
     if line_pct < args.target:
         failures.append(f"line coverage {line_pct:.1f}% is under {args.target:g}%")

@@ -34,6 +34,12 @@ endef
 
 $(eval $(call obm_sys128_run,sys128_fair_cap4,$(SYS_RUN) +test=fair_cap4 +watchdog=2300000))
 $(eval $(call obm_sys128_run,sys128_fair_cap16,$(SYS_RUN) +test=fair_cap16 +watchdog=2300000))
+$(eval $(call obm_sys128_run,sys128_fair_short,$(SYS_RUN) +test=fair_cap4 +window=400000 +watchdog=700000))
+
+# The two 2,000,000-cycle runs take about 20 minutes each, so they leave make test for make
+# regress, and the 400,000-cycle run at cap 4 stays in its place
+REGRESS_TESTS += sys128_fair_cap4 sys128_fair_cap16
+TESTS         := $(filter-out $(REGRESS_TESTS),$(TESTS))
 $(eval $(call obm_sys128_run,sys128_restore,$(SYS_RUN) +test=restore16 +watchdog=200000))
 
 # Radix 2 and 8 at 128 arrays, one build and one short test each
