@@ -65,7 +65,7 @@ RUN_FLAGS ?=
 TESTS :=
 REGRESS_TESTS :=
 
-.PHONY: all ci lint test elab formal model synth pnr pnr-report mutants clean tools-check
+.PHONY: all ci lint test elab formal model synth pnr pnr-report synth-repair pnr-repair pnr-repair-report mutants clean tools-check
 all: lint test elab
 
 tools-check:
@@ -208,6 +208,15 @@ pnr:
 
 pnr-report:
 	$(MAKE) -C syn pnr-report
+
+synth-repair:
+	$(MAKE) -C syn synth-repair
+
+pnr-repair:
+	$(MAKE) -C syn pnr-repair
+
+pnr-repair-report:
+	$(MAKE) -C syn pnr-repair-report
 
 # Mutants: one job per row of the table, each after the build of its test has filled the
 # compiler cache, then the verdict over every row. A mutant builds with the same JOBS as

@@ -12,8 +12,10 @@ STA_NOISE = grep -v 'STA-1111\|STA-1140\|^read_liberty'
 FULL  = asap7/osier_full/base
 UNITS = asap7/osier_units/base
 PNR   = asap7/osier_pnr/base
+REPAIR = asap7/osier_repair/base
+REPAIR_UNITS = u_analyzer u_table u_fuse_ctrl u_loader u_chain u_apb
 
-.PHONY: synth synth-full synth-units pnr pnr-report
+.PHONY: synth synth-full synth-units pnr pnr-report synth-repair pnr-repair pnr-repair-report
 
 synth: synth-full synth-units
 
@@ -52,3 +54,35 @@ pnr:
 # Sign-off figures of the layout already in WORK_HOME, without running the flow
 pnr-report:
 	python3 report_pnr.py $(WORK_HOME)/logs/$(PNR) $(WORK_HOME)/reports/$(PNR)
+
+# Repair block at 128 memories: netlist, timing by path group, cells and flops per unit
+synth-repair:
+	@echo "synth-repair: 128 memories, 8 slots, 256 fuse words"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk synth
+	@echo "synth-repair: timing at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=1_synth.odb OBM_DESIGN_SDC=1_synth.sdc OBM_PLACED=0 OBM_RESETS=rst_ni run 2>&1 \
+	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(REPAIR)/obm_synth_timing.txt
+	grep -A12 '^max_delay/setup group\|^min_delay/hold group\|^worst slack\|^tns' \
+	  $(WORK_HOME)/reports/$(REPAIR)/obm_synth_timing.txt
+	@echo "synth-repair: cells and flops per unit"
+	python3 report_area.py units $(WORK_HOME)/reports/$(REPAIR)/synth_stat.txt \
+	  | tee $(WORK_HOME)/reports/$(REPAIR)/obm_units.txt
+	@for unit in $(REPAIR_UNITS); do \
+	  grep -q "\.$$unit " $(WORK_HOME)/reports/$(REPAIR)/obm_units.txt \
+	    || { echo "synth-repair: unit $$unit was not kept"; exit 1; }; done
+
+# Repair block through the stock flow to a routed layout
+pnr-repair:
+	@echo "pnr-repair: 128 memories, 8 slots, 256 fuse words"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk
+	@echo "pnr-repair: timing of the routed layout at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=6_final.odb OBM_DESIGN_SDC=6_final.sdc OBM_PLACED=1 OBM_RESETS=rst_ni run 2>&1 \
+	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(REPAIR)/obm_timing.txt
+	@echo "pnr-repair: sign-off figures"
+	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR) $(WORK_HOME)/reports/$(REPAIR)
+
+# Sign-off figures of the repair layout already in WORK_HOME, without running the flow
+pnr-repair-report:
+	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR) $(WORK_HOME)/reports/$(REPAIR)

@@ -6,9 +6,13 @@ load_design $::env(OBM_DESIGN) $::env(OBM_DESIGN_SDC)
 set placed [expr {[info exists ::env(OBM_PLACED)] && $::env(OBM_PLACED)}]
 
 # Reset nets are buffered only at placement, so before it only data pins are timed
+set resets {bist_rst_ni mission_rst_ni*}
+if { [info exists ::env(OBM_RESETS)] } {
+  set resets $::env(OBM_RESETS)
+}
 if { !$placed } {
   puts "obm: resets not timed before placement"
-  set_false_path -from [get_ports {bist_rst_ni mission_rst_ni*}]
+  set_false_path -from [get_ports $resets]
 }
 
 # Path groups, disjoint, with the macros counted as registers
