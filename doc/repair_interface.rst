@@ -163,10 +163,11 @@ The chain runs from ``chain_so_o`` through segment 0, 1 and on to segment
 ``NUM_MEMS-1``, whose ``chain_so_o`` returns to ``chain_si_i``. Each strobe is
 high for one cycle. A shift takes place at the rising edge at the end of its
 strobe cycle. At that edge every segment samples its ``chain_si_i``, and the
-block samples ``chain_si_i`` as the bit shifted out. The block sets
-``chain_so_o`` to the next bit at least one cycle before the strobe. Shift
-strobes are at least ``CHAIN_DIV`` cycles apart, so a segment-to-segment hop
-can be constrained as a multicycle path of ``CHAIN_DIV`` cycles.
+block samples ``chain_si_i`` as the bit shifted out. Any two strobes, of any
+kind, are at least ``CHAIN_DIV`` cycles apart, and ``chain_so_o`` changes only
+in the cycle after a strobe. Every path from one chain flop to the next, the
+block's own ends included, therefore has ``CHAIN_DIV`` cycles and can be
+constrained as a multicycle path.
 
 The bits shifted out of the chain come from segment ``NUM_MEMS-1`` first, each
 segment from ``S[0]`` upward. The bits shifted in arrive in the same order, so
