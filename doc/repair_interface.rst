@@ -164,10 +164,10 @@ The chain runs from ``chain_so_o`` through segment 0, 1 and on to segment
 high for one cycle. A shift takes place at the rising edge at the end of its
 strobe cycle. At that edge every segment samples its ``chain_si_i``, and the
 block samples ``chain_si_i`` as the bit shifted out. Any two strobes, of any
-kind, are at least ``CHAIN_DIV`` cycles apart, and ``chain_so_o`` changes only
-in the cycle after a strobe. Every path from one chain flop to the next, the
-block's own ends included, therefore has ``CHAIN_DIV`` cycles and can be
-constrained as a multicycle path.
+kind, are at least ``CHAIN_DIV`` cycles apart, so every path from one segment
+to the next, and from the last segment to ``chain_si_i``, can be constrained as
+a multicycle path of ``CHAIN_DIV`` cycles. ``chain_so_o`` is set at least two
+cycles before the edge that ends its shift strobe.
 
 The bits shifted out of the chain come from segment ``NUM_MEMS-1`` first, each
 segment from ``S[0]`` upward. The bits shifted in arrive in the same order, so

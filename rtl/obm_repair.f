@@ -12,6 +12,7 @@ rtl/obm_repair_table.sv
 rtl/obm_repair_secded_enc.sv
 rtl/obm_repair_secded_dec.sv
 rtl/obm_fuse_ctrl.sv
+rtl/obm_repair_loader_image.sv
 rtl/obm_repair_loader.sv
 rtl/obm_repair_chain.sv
 rtl/obm_repair_segment.sv

@@ -47,13 +47,12 @@ set_output_delay -clock clk -min 0 $strobe_out
 set_output_delay -clock clk -max [expr {0.50 * $clk_period}] $status_out
 set_output_delay -clock clk -min 0 $status_out
 
-# Chain data hops. The last segment changes chain_si_i only at a shift or capture edge, and
-# the block samples it at a shift edge, which comes CHAIN_DIV cycles after the last shift but
-# only four cycles after a capture. chain_so_o changes one cycle before the shift strobe
-# rises and is sampled at the end of the strobe cycle, so it gets two cycles at any CHAIN_DIV.
-set si_cycles [expr {min($chain_div, 4)}]
-set_multicycle_path -setup $si_cycles -from $chain_in
-set_multicycle_path -hold [expr {$si_cycles - 1}] -from $chain_in
+# Chain data hops. The last segment changes chain_si_i only at a strobe edge, and the block
+# samples it at a shift edge at least CHAIN_DIV cycles later. chain_so_o changes one cycle
+# before the shift strobe rises and is sampled at the end of the strobe cycle, so it gets two
+# cycles at any CHAIN_DIV.
+set_multicycle_path -setup $chain_div -from $chain_in
+set_multicycle_path -hold [expr {$chain_div - 1}] -from $chain_in
 set_multicycle_path -setup 2 -to $chain_out
 set_multicycle_path -hold 1 -to $chain_out
 
