@@ -13,6 +13,8 @@ FULL  = asap7/osier_full/base
 UNITS = asap7/osier_units/base
 PNR   = asap7/osier_pnr/base
 REPAIR = asap7/osier_repair/base
+REPAIR_PNR = asap7/osier_repair/pnr
+REPAIR_PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/config_repair.mk FLOW_VARIANT=pnr OBR_SLOTS=2
 REPAIR_UNITS = u_analyzer u_table u_fuse_ctrl u_loader u_chain u_apb
 
 .PHONY: synth synth-full synth-units pnr pnr-report synth-repair pnr-repair pnr-repair-report
@@ -72,17 +74,17 @@ synth-repair:
 	  grep -q "\.$$unit " $(WORK_HOME)/reports/$(REPAIR)/obm_units.txt \
 	    || { echo "synth-repair: unit $$unit was not kept"; exit 1; }; done
 
-# Repair block through the stock flow to a routed layout
+# Repair block through the stock flow to a routed layout, with 2 analysis slots
 pnr-repair:
-	@echo "pnr-repair: 128 memories, 8 slots, 256 fuse words"
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk
+	@echo "pnr-repair: 128 memories, 2 slots, 256 fuse words"
+	$(ORFS) $(REPAIR_PNR_ARGS)
 	@echo "pnr-repair: timing of the routed layout at the slow and fast corners"
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_repair.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	$(ORFS) $(REPAIR_PNR_ARGS) RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
 	  OBM_DESIGN=6_final.odb OBM_DESIGN_SDC=6_final.sdc OBM_PLACED=1 OBM_RESETS=rst_ni run 2>&1 \
-	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(REPAIR)/obm_timing.txt
+	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(REPAIR_PNR)/obm_timing.txt
 	@echo "pnr-repair: sign-off figures"
-	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR) $(WORK_HOME)/reports/$(REPAIR)
+	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR_PNR) $(WORK_HOME)/reports/$(REPAIR_PNR)
 
 # Sign-off figures of the repair layout already in WORK_HOME, without running the flow
 pnr-repair-report:
-	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR) $(WORK_HOME)/reports/$(REPAIR)
+	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR_PNR) $(WORK_HOME)/reports/$(REPAIR_PNR)

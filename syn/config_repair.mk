@@ -1,5 +1,8 @@
 # Repair block on ASAP7, 128 memories of mixed geometry (make synth-repair, make pnr-repair)
 
+# The layout takes 2 analysis slots, which keeps it under 40,000 cells. Synthesis takes 8.
+OBR_SLOTS ?= 8
+
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
@@ -14,7 +17,7 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(RTL_FILES)) \
                        $(SYN_DIR)/obm_repair_synth_top.sv
 export SDC_FILE      = $(SYN_DIR)/constraint_repair.sdc
 
-export VERILOG_TOP_PARAMS = NUM_SLOTS 8 FUSE_WORDS 256 CHAIN_DIV 4
+export VERILOG_TOP_PARAMS = NUM_SLOTS $(OBR_SLOTS) FUSE_WORDS 256 CHAIN_DIV 4
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
