@@ -275,8 +275,9 @@ and sets IRQ_STATUS.UNREPAIRABLE. The slot is then free.
 END frees its slot as soon as it is looked up, into a closing state. A BEGIN
 for that memory, or a BEGIN that finds no free slot while a slot is closing,
 waits with ``fs_ready_o`` low until that END's table write has been issued,
-and then goes on as usual. An END's table write always goes ahead of a later
-BEGIN's read, so a BEGIN right after END of the same memory sees END's result.
+and then goes on as usual. A BEGIN right after END of the same memory therefore
+sees END's result. Between memories the order of a BEGIN read and an END write
+is free.
 
 Stream errors
 ~~~~~~~~~~~~~
@@ -313,7 +314,7 @@ The port takes one access per cycle. When several users want it in the same
 cycle, it goes to the first of:
 
 1. a table-window read that has already waited one cycle,
-2. the analyzer, with an END write ahead of a BEGIN read,
+2. the analyzer,
 3. a table-window read,
 4. the loader.
 
@@ -640,7 +641,7 @@ When requests meet
 ==========================================  ====================================================
 Requests in one cycle                       Outcome
 ==========================================  ====================================================
-END write and a BEGIN read                  END's write goes first
+END write and a BEGIN read of one memory    END's write goes first, the BEGIN waits
 BEGIN or END and a table-window read        the order of the table-port list above
 two records of one memory back to back      each sees the state left by the one before
 CMD write and a record taken by the stream  CHAIN_LOAD and PROGRAM are refused (SLOT_OPEN),
