@@ -367,7 +367,8 @@ that word, FUSE_WORDS when the array is full.
 Fuse macro timing
 ~~~~~~~~~~~~~~~~~
 
-FUSE_TIME0 and FUSE_TIME1 give the timing in cycles. A zero field acts as 1.
+FUSE_TIME0 and FUSE_TIME1 give the timing in cycles. A zero READ, SETUP, HOLD,
+GAP or PULSE field acts as 1. RETRY can be 0, which gives no extra round.
 Outside the windows below, ``fuse_read_o``, ``fuse_pgm_o`` and
 ``fuse_supply_o`` are low.
 

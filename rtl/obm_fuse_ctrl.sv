@@ -137,7 +137,7 @@ module obm_fuse_ctrl
   assign gap_ready  = (gap_q <= GAP_W'(1));
   assign read_step  = (step_q != STEP_DATA) && (step_q != STEP_COMMIT);
   assign code_match = ((raw_q ^ target_q) & CODE_MASK) == '0;
-  assign retry_left = (COUNT_W'(round_q) < at_least_one(COUNT_W'(retry_q)));
+  assign retry_left = (COUNT_W'(round_q) < COUNT_W'(retry_q));
 
   // Sequence reads, pulses and verify rounds
   always_ff @(posedge clk_i) begin

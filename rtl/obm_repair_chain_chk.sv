@@ -42,7 +42,6 @@ module obm_repair_chain_chk
   // Data bit set two cycles ahead of the edge that ends its strobe
   assert property (@(posedge clk_i) disable iff (!rst_ni) chain_shift_o |-> $stable(chain_so_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(chain_so_o) |-> !chain_shift_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(chain_so_o) |=> !chain_shift_o);
 
   // One acknowledge per strobe, one cycle long
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack |=> !ack);

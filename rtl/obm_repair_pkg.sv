@@ -155,7 +155,7 @@ package obm_repair_pkg;
     OBR_FRES_DENIED        = 3'd7
   } obr_fuse_result_e;
 
-  // Fuse timing in cycles, a zero field acts as one
+  // Fuse timing in cycles, a zero width acts as one
   typedef struct packed {
     logic [3:0]  retry;
     logic [15:0] pulse;

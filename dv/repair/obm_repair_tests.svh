@@ -1,0 +1,787 @@
+// Repair block top-level tests
+
+// Cold boot with blank fuses
+task automatic test_boot();
+  blank_fuse();
+  cold_boot();
+  check_all("cold boot, blank fuses");
+  for (int unsigned k = 0; k < NUM_MEMS; k++) begin
+    if (ref_model.rows[k] != '0) error($sformatf("model row %0d is not empty", k));
+  end
+
+  // Boot again with the segments kept
+  block_reset(1'b0);
+  check_all("warm boot, blank fuses");
+endtask
+
+// Boot from a generated fuse image
+task automatic test_image();
+  string path;
+  bit [31:0] image[FUSE_WORDS];
+  if (!$value$plusargs("fuse_image=%s", path)) begin
+    error("no +fuse_image given");
+    return;
+  end
+  foreach (image[w]) image[w] = '0;
+  $readmemh(path, image);
+  blank_fuse();
+  foreach (image[w]) preload_fuse(w, image[w]);
+  progress($sformatf("fuse image %s loaded", path));
+
+  // Count the kinds of word in the image
+  begin
+    int unsigned kinds[string];
+    foreach (image[w]) begin
+      word_read_t word = decode(image[w]);
+      string kind;
+      case (word.kind)
+        WORD_BLANK: kind = "blank";
+        WORD_UNCOMMITTED: kind = "uncommitted";
+        WORD_UNCORRECTABLE: kind = "uncorrectable";
+        default: begin
+          kind = !ref_model.record_valid(word.record) ? "invalid" :
+              word.corrected ? "corrected" : "clean";
+        end
+      endcase
+      if (!kinds.exists(kind)) kinds[kind] = 0;
+      kinds[kind]++;
+    end
+    foreach (kinds[kind]) progress($sformatf("%0d %s words", kinds[kind], kind));
+    if (kinds.num() != 6) error("the image lacks a kind of word");
+  end
+
+  cold_boot();
+  $display("%s: boot of %0d memories took %0d cycles, %0s the 56,000 of the specification",
+           test_name, NUM_MEMS, boot_cycles, boot_cycles < 56000 ? "within" : "above");
+  if (boot_cycles >= 56000) error($sformatf("boot took %0d cycles", boot_cycles));
+  check_all("cold boot from the image");
+
+  // Soft repairs on top, then a warm boot that keeps them
+  for (int unsigned i = 0; i < 6; i++) analyze($urandom_range(NUM_MEMS - 1), $urandom_range(1, 3));
+  chain_load();
+  check_all("chain load over the image");
+  block_reset(1'b0);
+  check_all("warm boot over the image");
+endtask
+
+// Soft repair through the fail stream and a chain load
+task automatic test_soft();
+  blank_fuse();
+  cold_boot();
+
+  // Single cells, rows, columns and an unrepairable memory
+  analyze(0, 1);
+  analyze(1, 3, 2);
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  for (int unsigned i = 0; i < 4; i++) offer(OBR_REC_FAIL, 2, i * 64, 144'(1) << (i * 7));
+  offer(OBR_REC_FAIL, 2, 8, '0);
+  offer(OBR_REC_END, 2, 0, '0);
+  analyze(4, 2);
+  analyze(3, 2, 1);
+  check_all("analyses");
+
+  // Interleaved memories and an empty analysis
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_BEGIN, 5, 0, '0);
+  offer(OBR_REC_FAIL, 0, 17, 144'h3);
+  offer(OBR_REC_END, 5, 0, '0);
+  offer(OBR_REC_FAIL, 0, 700, 144'h1);
+  offer(OBR_REC_END, 0, 0, '0);
+  check_all("interleaved analyses");
+
+  chain_load();
+  check_all("chain load");
+
+  // A second analysis over loaded spares and a back-to-back BEGIN after END
+  analyze(0, 2);
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 3, 144'h1);
+  offer(OBR_REC_END, 4, 0, '0);
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 90, 144'h8);
+  offer(OBR_REC_END, 4, 0, '0);
+  check_all("second analyses");
+  chain_load();
+  check_all("second chain load");
+
+  // Random analyses
+  for (int unsigned i = 0; i < 20; i++) begin
+    analyze($urandom_range(NUM_MEMS - 1), $urandom_range(0, 4), $urandom_range(1, 2));
+  end
+  chain_load();
+  check_all("random analyses and chain load");
+endtask
+
+// Program the loaded spares, then boot warm and cold
+task automatic test_program();
+  blank_fuse();
+  cold_boot();
+  analyze(0, 2);
+  analyze(1, 1);
+  analyze(2, 3);
+  analyze(4, 1);
+
+  // Pending spares are not programmed
+  program_fuses();
+  check_all("program with pending spares");
+  chain_load();
+  program_fuses();
+  check_all("program");
+
+  // Program again, nothing left to program
+  program_fuses();
+  check_all("program with nothing new");
+
+  block_reset(1'b0);
+  check_all("warm boot after programming");
+  block_reset(1'b1);
+  check_all("cold boot after programming");
+
+  // A soft repair on a fused memory and its own record
+  analyze(3, 2);
+  chain_load();
+  program_fuses();
+  block_reset(1'b1);
+  check_all("cold boot after a second programming");
+endtask
+
+// A dead bit fails verify, a late bit passes on a retry
+task automatic test_verify();
+  obr_record_t record;
+  bit [31:0] word;
+  int unsigned first_bit;
+  blank_fuse();
+  cold_boot();
+  analyze(1, 1);
+  analyze(2, 1);
+  chain_load();
+
+  // Break the first set bit of the first record's word
+  record = '0;
+  record.mem = 7'd1;
+  record.kind = ref_model.rows[1].row[0].en ? OBR_KIND_ROW : OBR_KIND_IO;
+  record.index = 1'b0;
+  record.addr = ref_model.rows[1].row[0].en ? ref_model.rows[1].row[0].addr :
+      ref_model.rows[1].io[0].addr;
+  word = encode(record);
+  first_bit = 0;
+  while (!word[first_bit]) first_bit++;
+  dead_bit(0, first_bit);
+  late_bit(1, first_bit);
+  late_bit(1, 31);
+  dead_bit(2, 30);
+  program_fuses();
+  check_all("program with dead and late bits");
+
+  // A late bit beyond the retries
+  reg_write(REG_FUSE_TIME1, 32'h0000_0020);
+  analyze(4, 1);
+  chain_load();
+  late_bit(3, 30);
+  late_bit(3, 31);
+  program_fuses();
+  check_all("program without retries");
+
+  block_reset(1'b1);
+  check_all("cold boot after verify failures");
+endtask
+
+// Blank word below the last record, reset in a program pulse
+task automatic test_abort();
+  obr_record_t record = '0;
+  record.kind  = OBR_KIND_ROW;
+  record.mem   = 7'd0;
+  record.index = 1'b1;
+  record.addr  = 14'd77;
+  blank_fuse();
+  preload_fuse(1, encode(record));
+  record.kind  = OBR_KIND_IO;
+  record.mem   = 7'd1;
+  record.index = 1'b0;
+  record.addr  = 14'd5;
+  preload_fuse(4, encode(record));
+  cold_boot();
+  check_all("boot over blank words");
+
+  // Reset in the middle of the fifth pulse
+  analyze(2, 2);
+  chain_load();
+  unlock();
+  begin
+    int err;
+    int unsigned start = u_fuse.pulses;
+    command(32'h2, 1'b0, 1'b0, err);
+    while (u_fuse.pulses < start + 4) @(negedge clk);
+    while (!fuse_pgm) @(negedge clk);
+    wait_cycles(20);
+    progress("block reset in a program pulse");
+  end
+  block_reset(1'b0, 1'b1, 3, 1'b1);
+  if (u_fuse.aborted == 0) error("the fuse macro saw no aborted pulse");
+  if (ref_model.fuse_next != 6)
+    error($sformatf("model FUSE_NEXT %0d, 6 expected", ref_model.fuse_next));
+  check_all("boot after the aborted pulse");
+  program_fuses();
+  check_all("program after the aborted pulse");
+  block_reset(1'b1);
+  check_all("cold boot after the aborted pulse");
+endtask
+
+// Faulty chains at a cold boot and at a chain load
+task automatic test_chain();
+  string names[6] = '{
+      "",
+      "broken",
+      "stuck-at-0",
+      "stuck-at-1",
+      "one bit longer",
+      "one bit shorter"
+  };
+  obr_record_t record = '0;
+  record.kind  = OBR_KIND_IO;
+  record.mem   = 7'd0;
+  record.index = 1'b1;
+  record.addr  = 14'd9;
+  blank_fuse();
+  preload_fuse(0, encode(record));
+  cold_boot();
+  analyze(1, 1);
+  chain_load();
+  check_all("good chain");
+
+  for (int unsigned fault = 1; fault <= 5; fault++) begin
+    chain_fault = fault;
+    break_at = $urandom_range(NUM_MEMS - 1);
+    progress($sformatf("%s chain", names[fault]));
+    block_reset(1'b1, 1'b0);
+    check_all($sformatf("cold boot, %s chain", names[fault]));
+    clear_settle_chain_load(1'b0);
+    check_all($sformatf("chain load, %s chain", names[fault]));
+    chain_fault = 0;
+  end
+
+  // Segments held in reset through the boot
+  progress("segments held in reset");
+  @(negedge clk);
+  rst_n = 1'b0;
+  seg_rst_n = '0;
+  wait_cycles(3);
+  rst_n = 1'b1;
+  ref_model.block_reset();
+  sync_fuse_timing();
+  for (int unsigned k = 0; k < NUM_MEMS; k++) ref_model.segment_reset(k);
+  wait_boot(cycle);
+  ref_model.boot(1'b0);
+  seg_rst_n = '1;
+  check_all("boot with the segments in reset");
+  chain_load();
+  check_all("chain load after the segments left reset");
+endtask
+
+task automatic clear_settle_chain_load(bit chain_ok);
+  clear_status();
+  chain_load(chain_ok);
+endtask
+
+// Block resets with soft repairs in the memories
+task automatic test_reset();
+  blank_fuse();
+  cold_boot();
+  analyze(0, 2);
+  analyze(2, 2);
+  chain_load();
+  analyze(1, 1);
+  analyze(4, 1);
+  check_all("loaded and pending repairs");
+  block_reset(1'b0);
+  check_all("warm boot with soft repairs");
+
+  // Block reset in the middle of a chain load
+  analyze(3, 2);
+  analyze(1, 2);
+  begin
+    int err;
+    command(32'h1, 1'b0, 1'b0, err);
+    repeat (CHAIN_LEN + 20) @(posedge chain_shift);
+    wait_cycles(1);
+    progress("block reset in mid-shift");
+  end
+  block_reset(1'b0);
+  check_all("boot after a reset in mid-shift");
+
+  // A segment reset loses that memory's repair only
+  seg_rst_n[0] = 1'b0;
+  wait_cycles(2);
+  seg_rst_n[0] = 1'b1;
+  ref_model.segment_reset(0);
+  offer(OBR_REC_BEGIN, 1, 0, '0);
+  offer(OBR_REC_END, 1, 0, '0);
+  check_all("segment reset");
+  chain_load();
+  check_all("chain load after a segment reset");
+endtask
+
+// Full fuse array and a word that is no longer blank
+task automatic test_full();
+  blank_fuse();
+  for (int unsigned w = 0; w < FUSE_WORDS - 1; w++) preload_fuse(w, 32'h0000_0100 << (w % 8));
+  cold_boot();
+  analyze(0, 2);
+  analyze(1, 1);
+  chain_load();
+  program_fuses();
+  check_all("program into a full array");
+  block_reset(1'b0);
+  check_all("boot with a full array");
+
+  // Word at FUSE_NEXT written behind the block's back
+  blank_fuse();
+  block_reset(1'b1);
+  analyze(4, 1);
+  chain_load();
+  preload_fuse(0, 32'h0000_0004);
+  program_fuses();
+  check_all("program over a word that is not blank");
+endtask
+
+// Lost unlocks and pgm_allow_i
+task automatic test_lock();
+  int err;
+  blank_fuse();
+  cold_boot();
+  analyze(0, 1);
+  analyze(1, 1);
+  analyze(2, 1);
+  chain_load();
+
+  // No key, a wrong key after the key, a command between
+  program_fuses('1, 1'b0);
+  check_all("program without the key");
+  unlock();
+  reg_write(REG_UNLOCK, 32'hC0DE_F05F);
+  program_fuses('1, 1'b0);
+  check_all("program after a wrong key");
+  unlock();
+  reg_check(REG_STATUS, "unlocked");
+  command(32'h0, 1'b0, 1'b0, err);
+  program_fuses('1, 1'b0);
+  check_all("program after a command between");
+  unlock();
+  command(32'h4, 1'b0, 1'b0, err);
+  program_fuses('1, 1'b0);
+  check_all("program after CLEAR between");
+  unlock();
+  reg_write(REG_UNLOCK, OBR_UNLOCK_KEY, 4'h7);
+  reg_check(REG_STATUS, "unlock with partial strobes");
+
+  // Supply not allowed
+  pgm_allow = 1'b0;
+  program_fuses();
+  check_all("program with pgm_allow_i low");
+  pgm_allow = 1'b1;
+
+  // Supply withdrawn in mid-programming
+  clear_status();
+  program_fuses(20);
+  check_all("pgm_allow_i falls in mid-programming");
+  pgm_allow = 1'b1;
+  program_fuses();
+  check_all("program the rest");
+  block_reset(1'b1);
+  check_all("cold boot after the denied word");
+endtask
+
+// Every command error
+task automatic test_commands();
+  int err;
+  blank_fuse();
+  cold_boot();
+  reg_write(REG_IRQ_ENABLE, 32'h3F);
+  clear_status();
+
+  command(32'h3, 1'b0, 1'b0, err);
+  command(32'h6, 1'b0, 1'b0, err);
+  check_all("CMD_MULTI");
+  clear_status();
+
+  // Busy
+  command(32'h1, 1'b0, 1'b0, err);
+  command(32'h1, 1'b1, 1'b0, err);
+  unlock();
+  command(32'h2, 1'b1, 1'b0, err);
+  command(32'h4, 1'b1, 1'b0, err);
+  wait_idle();
+  ref_model.chain_load(1'b1);
+  check_all("CMD_BUSY");
+  clear_status();
+
+  // Slot open, closing slots and CLEAR
+  analyze(0, 1);
+  offer(OBR_REC_BEGIN, 1, 0, '0);
+  settle();
+  command(32'h1, 1'b0, 1'b0, err);
+  unlock();
+  command(32'h2, 1'b0, 1'b0, err);
+  check_all("CMD_SLOT_OPEN");
+  command(32'h4, 1'b0, 1'b0, err);
+  check_all("CLEAR");
+  command(32'h4, 1'b0, 1'b0, err);
+  check_all("CLEAR with no slot");
+  clear_status();
+
+  // A record taken in the cycle of the CMD write
+  begin
+    int err_same;
+    fork
+      command(32'h1, 1'b0, 1'b1, err_same);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        offer(OBR_REC_BEGIN, 2, 0, '0);
+      end
+    join
+  end
+  check_all("CHAIN_LOAD with a record taken in the same cycle");
+  command(32'h4, 1'b0, 1'b0, err);
+
+  // A record offered after CHAIN_LOAD waits for the update
+  command(32'h1, 1'b0, 1'b0, err);
+  offer(OBR_REC_BEGIN, 3, 0, '0, 1'b0);
+  if (last_update_cycle == 0 || cycle < last_update_cycle)
+    error("a record was taken before the chain load ended");
+  ref_model.chain_load(1'b1);
+  ref_model.stream(OBR_REC_BEGIN, 3, 0, '0);
+  offer(OBR_REC_END, 3, 0, '0);
+  check_all("record held off by a chain load");
+
+  // Locked and denied
+  command(32'h2, 1'b0, 1'b0, err);
+  unlock();
+  pgm_allow = 1'b0;
+  command(32'h2, 1'b0, 1'b0, err);
+  pgm_allow = 1'b1;
+  check_all("CMD_LOCKED and CMD_DENIED");
+
+  // Interrupt enables
+  reg_write(REG_IRQ_ENABLE, 32'h01);
+  check_all("DONE enabled only");
+  reg_write(REG_IRQ_STATUS, 32'h01);
+  check_all("DONE cleared");
+  reg_write(REG_IRQ_ENABLE, 32'h20);
+  check_all("COMMAND enabled only");
+  reg_write(REG_ERR_STATUS, 32'h0000_0C00, 4'h1);
+  check_all("ERR_STATUS with a strobe off");
+  clear_status();
+  check_all("all clear");
+endtask
+
+// Every stream error
+task automatic test_stream();
+  blank_fuse();
+  cold_boot();
+  reg_write(REG_IRQ_ENABLE, 32'h10);
+  clear_status();
+
+  // Range errors
+  offer(2'd3, 0, 0, '0);
+  offer(OBR_REC_BEGIN, NUM_MEMS, 0, '0);
+  offer(OBR_REC_BEGIN, 127, 0, '0);
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, GEOM[0].depth, 144'h1);
+  offer(OBR_REC_FAIL, 1, 3, 144'h100);
+  offer(OBR_REC_FAIL, 1, 3, 144'h1);
+  check_all("STREAM_RANGE");
+  clear_status();
+
+  // Open, full and no slot
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, 40, 144'h2);
+  offer(OBR_REC_BEGIN, 3, 0, '0);
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 2, 144'h1);
+  offer(OBR_REC_END, 4, 0, '0);
+  offer(OBR_REC_FAIL, 2, 1, 144'h1);
+  offer(OBR_REC_END, 0, 0, '0);
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_END, 3, 0, '0);
+  offer(OBR_REC_END, 4, 0, '0);
+  offer(OBR_REC_END, 4, 0, '0);
+  check_all("BEGIN_OPEN, BEGIN_FULL and NO_SLOT");
+
+  // Range ahead of the slot rules
+  offer(OBR_REC_FAIL, 4, GEOM[4].depth + 1, 144'h1);
+  check_all("range before no slot");
+
+  // Table-window reads alongside the stream
+  begin
+    bit done = 1'b0;
+    fork
+      begin
+        for (int unsigned i = 0; i < 12; i++) analyze(i % 2 == 0 ? 0 : 4, 3);
+        done = 1'b1;
+      end
+      while (!done) begin
+        obm_apb_result_t result;
+        host.expect_waits = -1;
+        host.xfer(1'b0, 16'(REG_WINDOW + 32 * ($urandom_range(1) * 4) + 4 * $urandom_range(4)), '0,
+                  4'h0, 3'b001, result);
+        host.expect_waits = 1;
+        if (result.slverr || result.waits < 2 || result.waits > 4)
+          error($sformatf(
+                "window read beside the stream: PSLVERR %0d, %0d wait states",
+                result.slverr,
+                result.waits
+                ));
+      end
+    join
+  end
+  check_all("window reads beside the stream");
+
+  // Back-to-back FAIL records at one per cycle
+  begin
+    longint unsigned start;
+    offer(OBR_REC_BEGIN, 2, 0, '0);
+    start = cycle;
+    for (int unsigned i = 0; i < 16; i++) offer(OBR_REC_FAIL, 2, 8 * i, 144'h1);
+    if (cycle - start > 18) error($sformatf("16 FAIL records took %0d cycles", cycle - start));
+    offer(OBR_REC_END, 2, 0, '0);
+  end
+  check_all("FAIL records at one per cycle");
+endtask
+
+// Reset behaviour of the ports, registers and counters
+task automatic test_regs();
+  obm_apb_result_t result;
+  logic [31:0] data;
+  blank_fuse();
+  cold_boot();
+  check_all("reset values");
+
+  // Register fields and strobes
+  reg_write(REG_FUSE_TIME0, 32'h0506_0708);
+  reg_write(REG_FUSE_TIME0, 32'hFFFF_FFFF, 4'h5);
+  reg_write(REG_FUSE_TIME1, 32'hFFFF_FFFF, 4'h2);
+  reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'h2);
+  reg_write(REG_IRQ_ENABLE, 32'h0000_002A);
+  reg_write(REG_ID, 32'h0);
+  reg_write(REG_CAPS, 32'h0);
+  reg_write(REG_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_CHAIN_LEN, 32'h0);
+  check_all("register writes");
+
+  // Error cases
+  reg_check('h048);
+  reg_check('hFFC);
+  reg_check('h001);
+  reg_check('h012);
+  reg_check(REG_WINDOW + 32 * NUM_MEMS);
+  reg_check(REG_WINDOW + 'h14);
+  reg_check(REG_WINDOW + 'h1C);
+  reg_check(REG_WINDOW + 2);
+  reg_write(REG_WINDOW, 32'h1);
+  reg_write('h048, 32'h1);
+  reg_write(REG_IRQ_ENABLE, 32'h3F, 4'hF, 3'b000);
+  reg_write(REG_ANALYSES, 32'h0, 4'hF, 3'b010);
+  reg_write(REG_CMD, 32'h1, 4'hF, 3'b000);
+  check_all("PSLVERR cases");
+
+  // Counters clear on any strobe
+  analyze(0, 1);
+  analyze(1, 1);
+  offer(OBR_REC_END, 2, 0, '0);
+  reg_write(REG_ANALYSES, 32'h0, 4'h0);
+  reg_write(REG_STREAM_ERRORS, 32'h0, 4'h8);
+  check_all("counter writes");
+  reg_write(REG_ANALYSES, 32'hFFFF_FFFF, 4'h1);
+  check_all("counter cleared");
+
+  // A clear that meets an increment, swept over the cycle of the record. The write takes effect
+  // at the end of its third cycle, so a record taken from offset 2 on must survive the clear.
+  for (int offset = -6; offset < 5; offset++) begin
+    logic [31:0] value;
+    fork
+      begin
+        wait_cycles(offset < 0 ? -offset : 0);
+        host.write(16'(REG_STREAM_ERRORS), 32'h0);
+      end
+      begin
+        wait_cycles(offset > 0 ? offset : 0);
+        offer(OBR_REC_END, 3, 0, '0);
+      end
+    join
+    settle();
+    host.read(16'(REG_STREAM_ERRORS), value);
+    progress($sformatf("clear and increment at offset %0d, STREAM_ERRORS reads %0d", offset, value
+             ));
+    if (offset >= 2 && value != 1)
+      error($sformatf(
+            "STREAM_ERRORS reads %0d after a clear at offset %0d, 1 expected", value, offset));
+    ref_model.counters[CNT_STREAM_ERRORS] = value;
+  end
+
+  // W1C meeting a set keeps the bit
+  for (int offset = -6; offset < 5; offset++) begin
+    logic [31:0] value;
+    fork
+      begin
+        wait_cycles(offset < 0 ? -offset : 0);
+        host.write(16'(REG_ERR_STATUS), 32'h4);
+      end
+      begin
+        wait_cycles(offset > 0 ? offset : 0);
+        offer(OBR_REC_END, 3, 0, '0);
+      end
+    join
+    settle();
+    host.read(16'(REG_ERR_STATUS), value);
+    progress($sformatf("W1C and set at offset %0d, ERR_STATUS reads %08h", offset, value));
+    if (offset >= 2 && !value[2]) error($sformatf("ERR_STATUS.NO_SLOT lost at offset %0d", offset));
+    ref_model.err_status[ERR_NO_SLOT] = value[2];
+  end
+  check_all("clear meeting a set");
+
+  // An APB read and a record offered across the release of a block reset
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(3);
+  fork
+    begin
+      host.expect_waits = -1;
+      host.xfer(1'b0, 16'(REG_ID), '0, 4'h0, 3'b001, result);
+      host.expect_waits = 1;
+      if (result.rdata !== OBR_ID || result.slverr)
+        error($sformatf("read across the reset gives %08h, PSLVERR %0d", result.rdata, result.slverr
+              ));
+    end
+    begin
+      wait_cycles(2);
+      rst_n = 1'b1;
+      ref_model.block_reset();
+      sync_fuse_timing();
+    end
+    offer(OBR_REC_BEGIN, 1, 0, '0, 1'b0);
+  join
+  wait_boot(cycle);
+  ref_model.boot(1'b1);
+  ref_model.stream(OBR_REC_BEGIN, 1, 0, '0);
+  check_all("APB and stream across a block reset");
+  offer(OBR_REC_END, 1, 0, '0);
+
+  // First cycle after a segment reset
+  seg_rst_n[2] = 1'b0;
+  wait_cycles(2);
+  seg_rst_n[2] = 1'b1;
+  ref_model.segment_reset(2);
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  host.read(16'(REG_ID), data);
+  offer(OBR_REC_END, 2, 0, '0);
+  check_all("APB and stream after a segment reset");
+endtask
+
+// Analyzer corners: failing spares, pending spares, spares that are not free
+task automatic test_corners();
+  obr_record_t record = '0;
+  int unsigned row_addr;
+  blank_fuse();
+
+  // Memory 0 has spare row 1 from a fuse record and spare row 0 disabled
+  record.kind  = OBR_KIND_ROW;
+  record.mem   = 7'd0;
+  record.index = 1'b1;
+  record.addr  = 14'd40;
+  preload_fuse(0, encode(record));
+  cold_boot();
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, 4 * 9, 144'h1);
+  offer(OBR_REC_FAIL, 0, 4 * 40 + 1, 144'h2);
+  offer(OBR_REC_END, 0, 0, '0);
+  check_all("spare row below the highest enabled is not free");
+
+  // A failing loaded spare row is replaced by the next one
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 2 * 11, 144'h1);
+  offer(OBR_REC_END, 4, 0, '0);
+  chain_load();
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 2 * 11 + 1, 144'h4);
+  offer(OBR_REC_END, 4, 0, '0);
+  check_all("failing loaded spare row");
+
+  // A pending spare covers its row and IO
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  offer(OBR_REC_FAIL, 2, 8 * 100, 144'h1);
+  offer(OBR_REC_FAIL, 2, 8 * 200, 144'h1 << 143);
+  offer(OBR_REC_END, 2, 0, '0);
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  offer(OBR_REC_FAIL, 2, 8 * 100 + 3, 144'h1);
+  offer(OBR_REC_FAIL, 2, 8 * 300, 144'h1 << 143);
+  offer(OBR_REC_END, 2, 0, '0);
+  check_all("pending spares cover");
+
+  // Many bits in one word, more than the spares
+  row_addr = $urandom_range(GEOM[2].depth - 1);
+  analyze(1, 1, 3);
+  offer(OBR_REC_BEGIN, 3, 0, '0);
+  offer(OBR_REC_FAIL, 3, 5, 144'h0003);
+  offer(OBR_REC_FAIL, 3, 7, 144'h1000);
+  offer(OBR_REC_END, 3, 0, '0);
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  offer(OBR_REC_FAIL, 2, row_addr, 144'hF0);
+  offer(OBR_REC_END, 2, 0, '0);
+  check_all("wide masks");
+
+  // Memory without spares
+  offer(OBR_REC_BEGIN, 5, 0, '0);
+  offer(OBR_REC_FAIL, 5, 1, 144'h1);
+  offer(OBR_REC_END, 5, 0, '0);
+  check_all("memory without spares");
+  chain_load();
+  check_all("chain load of the corners");
+endtask
+
+// Random analyses, chain loads, programming and boots
+task automatic test_random();
+  blank_fuse();
+  cold_boot();
+  for (int unsigned round = 0; round < 8; round++) begin
+    int unsigned choice = $urandom_range(9);
+    for (int unsigned i = 0; i < 4; i++) begin
+      int unsigned mem = $urandom_range(NUM_MEMS - 1);
+      int unsigned fails = $urandom_range(4);
+      offer(OBR_REC_BEGIN, mem, 0, '0);
+      repeat (fails) begin
+        int unsigned addr = $urandom_range(GEOM[mem].depth - 1);
+        offer(OBR_REC_FAIL, mem, addr, random_mask(GEOM[mem].width, $urandom_range(1, 3)));
+        if ($urandom_range(1)) offer(OBR_REC_FAIL, mem, addr ^ 1, '0);
+      end
+      offer(OBR_REC_END, mem, 0, '0);
+    end
+    chain_load();
+    if (choice < 4) program_fuses();
+    else if (choice < 6) block_reset(1'b0);
+    else if (choice < 7) block_reset(1'b1);
+    check_all($sformatf("round %0d", round));
+  end
+endtask
+
+// Test dispatch
+task automatic run_test(string name);
+  case (name)
+    "boot": test_boot();
+    "image": test_image();
+    "soft": test_soft();
+    "program": test_program();
+    "verify": test_verify();
+    "abort": test_abort();
+    "chain": test_chain();
+    "reset": test_reset();
+    "full": test_full();
+    "lock": test_lock();
+    "commands": test_commands();
+    "stream": test_stream();
+    "regs": test_regs();
+    "corners": test_corners();
+    "random": test_random();
+    default: error($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,37 @@
+# Repair block top-level tests: boot, soft repair, programming, chain faults, resets, errors
+
+REPAIR_TB_FILES := -Idv/common -Idv/repair -f rtl/obm_repair.f -f rtl/obm_ram_generic.f \
+                   -f rtl/obm_repair_chk.f dv/common/obm_tb_pkg.sv dv/repair/obm_repair_ref_pkg.sv \
+                   dv/repair/obm_repair_fuse_model.sv dv/repair/obm_repair_tb.sv
+REPAIR_RUN      := +verilator+seed+31
+REPAIR_IMAGE    := dv/tests/cases/repair_fuse_image128.hex
+
+# The testbench's tasks land in one large C++ file that takes over twenty minutes at -O1, and
+# every run is short, so these builds compile at -O0
+QUICK_BUILDS += repair_boot repair_image
+
+# Six memories, two slots and sixteen fuse words, the first test builds it
+$(eval $(call obm_test,repair_boot,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=0,$(REPAIR_RUN) +test=boot +watchdog=200000))
+
+# Further tests on the small build
+# $(1) name, $(2) run arguments
+define obm_repair_run
+$(call obm_run,repair_$(1),$(BUILD)/repair_boot/Vobm_repair_tb,$(REPAIR_RUN) +test=$(1) $(2))
+endef
+
+$(eval $(call obm_repair_run,soft,+watchdog=200000))
+$(eval $(call obm_repair_run,program,+watchdog=600000))
+$(eval $(call obm_repair_run,verify,+watchdog=600000))
+$(eval $(call obm_repair_run,abort,+watchdog=600000))
+$(eval $(call obm_repair_run,chain,+watchdog=400000))
+$(eval $(call obm_repair_run,reset,+watchdog=400000))
+$(eval $(call obm_repair_run,full,+watchdog=600000))
+$(eval $(call obm_repair_run,lock,+watchdog=800000))
+$(eval $(call obm_repair_run,commands,+watchdog=200000))
+$(eval $(call obm_repair_run,stream,+watchdog=200000))
+$(eval $(call obm_repair_run,regs,+watchdog=200000))
+$(eval $(call obm_repair_run,corners,+watchdog=200000))
+$(eval $(call obm_repair_run,random,+watchdog=800000))
+
+# 128 memories of mixed geometry booting from a generated fuse image
+$(eval $(call obm_test,repair_image,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=1,$(REPAIR_RUN) +test=image +fuse_image=$(REPAIR_IMAGE) +watchdog=600000))
