@@ -101,8 +101,8 @@ chain_update_o     out  1         update strobe to every segment
 repair_ready_o     out  1         the first load after a block reset has ended
 =================  ===  ========  =====================================================
 
-``fs_ready_o`` is driven from registered state only. It never depends on
-``fs_valid_i`` or the record in the same cycle.
+``fs_ready_o`` is driven from registered state and ``rst_ni`` only. It never
+depends on ``fs_valid_i`` or the record in the same cycle.
 
 Ports of obm_repair_segment
 ---------------------------
@@ -274,8 +274,9 @@ and sets IRQ_STATUS.UNREPAIRABLE. The slot is then free.
 
 END frees its slot as soon as it is looked up, into a closing state. A BEGIN
 for that memory, or a BEGIN that finds no free slot while a slot is closing,
-waits with ``fs_ready_o`` low until that END's table write has been issued,
-and then goes on as usual. A BEGIN right after END of the same memory therefore
+waits until that END's table write has been issued, and then goes on as usual.
+It waits either with ``fs_ready_o`` low or after it has been taken, inside the
+analyzer, and never for more than 8 cycles. A BEGIN right after END of the same memory therefore
 sees END's result. Between memories the order of a BEGIN read and an END write
 is free.
 

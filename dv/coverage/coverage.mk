@@ -6,7 +6,7 @@
 # their long runs two to three times slower and the merged figures are the same without
 # them.
 COVERAGE_PATTERNS := wrapper tile_% signature net_% sched regs% sys_% top_% repair%
-COVERAGE_EXCLUDE  := sys_header top_model sys_regs top_detect repair_header
+COVERAGE_EXCLUDE  := sys_header top_model sys_regs top_detect repair_header repair_ana_model
 COVER_FILES       := dv/coverage/obm_cover.vlt dv/coverage/obm_cover.sv
 COVER_FLAGS       := --coverage-line --coverage-user $(COVER_FILES)
 
