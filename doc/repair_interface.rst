@@ -34,8 +34,9 @@ spare_ios       0 to 2        spare IOs
 ==============  ============  ===========================================================
 
 A word address ``a`` lies in physical row ``a >> log2(row_mux)``. A spare row
-replaces one physical row, and a spare IO replaces one bit position of every
-word. ``ROWS = depth / row_mux``. ``RB = max(1, ceil(log2(ROWS)))`` and
+replaces one physical row, every cell of it, the cells of the spare IOs in that
+row included. A spare IO replaces one bit position of every word that no spare
+row takes. ``ROWS = depth / row_mux``. ``RB = max(1, ceil(log2(ROWS)))`` and
 ``IB = ceil(log2(width))`` are the address widths of the memory's spare
 registers.
 
@@ -270,7 +271,8 @@ no spare enabled                                     CLEAN
 ===================================================  ======================
 
 Each END adds 1 to ANALYSES, and an unrepairable one adds 1 to UNREPAIRABLE
-and sets IRQ_STATUS.UNREPAIRABLE. The slot is then free.
+and sets IRQ_STATUS.UNREPAIRABLE. The slot is then free. Once STATUS.SLOTS has
+counted the END's slot down, a table-window read returns the END's result.
 
 END frees its slot as soon as it is looked up, into a closing state. A BEGIN
 for that memory, or a BEGIN that finds no free slot while a slot is closing,
@@ -391,9 +393,11 @@ A program pulse of bit ``b`` of word ``w``:
 ``fuse_read_o`` is never high while ``fuse_supply_o`` is high. A completed
 pulse blows its bit, unless the cell is faulty.
 
-A block reset ends a pulse early. ``fuse_pgm_o`` and ``fuse_supply_o`` fall
-together in the cycle after ``rst_ni`` is first sampled low. This is an
-aborted pulse, after which the bit may or may not have blown. The word was not
+``fuse_read_o``, ``fuse_pgm_o`` and ``fuse_supply_o`` are low in every cycle
+in which ``rst_ni`` is low, from power-up on, before any clock edge. A block
+reset therefore ends a pulse early. ``fuse_pgm_o`` and ``fuse_supply_o`` fall
+together in the cycle in which ``rst_ni`` falls. This is an aborted pulse,
+after which the bit may or may not have blown. The word was not
 committed, so it is never loaded.
 
 Programming one record
@@ -429,8 +433,9 @@ Boot
 
 A boot starts when ``rst_ni`` is released and runs by itself:
 
-1. Chain pass 1. For each memory whose captured loaded flag is 1, every enabled
-   spare enters its row with in-memory 1 and fused 0. Every other spare is
+1. Chain pass 1. For each memory whose captured loaded flag is 1, every spare
+   enabled in the captured active stage enters its row with in-memory 1 and
+   fused 0. These spares are said to come from a loaded segment. Every other spare is
    disabled, and every state is NOT_ANALYZED. If the marker check fails, every
    row is written empty instead and passes 2 and the update are skipped.
 2. Read every fuse word from 0 upward. For each valid record, if the spare

@@ -353,10 +353,12 @@ module obm_fuse_ctrl
   assign op.corrected = corrected_q;
   assign op.raw = raw_q;
 
+  // Gate the strobes and the supply with the reset, so that random flop state at power-up
+  // never reaches the macro before the first clock edge in reset
   assign fuse_addr_o = addr_q;
-  assign fuse_read_o = read_q;
-  assign fuse_pgm_o = pgm_q;
+  assign fuse_read_o = read_q && rst_ni;
+  assign fuse_pgm_o = pgm_q && rst_ni;
   assign fuse_bit_o = bit_q;
-  assign fuse_supply_o = supply_q;
+  assign fuse_supply_o = supply_q && rst_ni;
 
 endmodule

@@ -142,9 +142,10 @@ module obm_repair_fuse_model #(
     if (read_i && read_q && addr_i !== addr_q) fail("read address changed under the strobe");
     if (!read_i && read_q) begin
       reads++;
-      if (rst_q && read_high != t_read)
+      if (rst_q && rst_ni && read_high != t_read)
         fail($sformatf("read strobe %0d cycles wide, %0d expected", read_high, t_read));
-      if (rst_q && addr_i !== addr_q) fail("read address not held one cycle after the strobe");
+      if (rst_q && rst_ni && addr_i !== addr_q)
+        fail("read address not held one cycle after the strobe");
     end
 
     // Check the supply and the program strobe
@@ -169,14 +170,15 @@ module obm_repair_fuse_model #(
              "program strobe %0d cycles after the supply, %0d expected", supply_high, t_setup));
     end
 
-    // Blow at the end of a full pulse, toss a coin for an aborted one
+    // Blow at the end of a full pulse, toss a coin for one that a reset cut short in the
+    // cycle the reset fell or the cycle after
     if (!pgm_i && pgm_q) begin
       if (pgm_high == t_pulse) begin
         pulse_done = 1'b1;
         pulses++;
         blow(int'(op_addr), int'(op_bit));
         if (verbose) $display("[%0t] fuse model: pulse word %0d bit %0d", $time, op_addr, op_bit);
-      end else if (!rst_q) begin
+      end else if (!rst_q || !rst_ni) begin
         aborted++;
         if (coin()) cells[op_addr][op_bit] = 1'b1;
         if (verbose)
@@ -188,7 +190,7 @@ module obm_repair_fuse_model #(
 
     // Check the end of the supply
     if (!supply_i && supply_q) begin
-      if (rst_q) begin
+      if (rst_q && rst_ni) begin
         if (!pulse_done) fail("supply fell without a completed pulse");
         else if (hold_cycles != t_hold)
           fail($sformatf(
