@@ -235,3 +235,91 @@ the RTL. Each finding below is a counterexample that a model produced, and
        controller (the settle window).
      - obm_tile_msg (SETTLE_WINDOW), sched (dr6_restore), tile_d100_w13 and
        tile_d64_w8 (DR-22), sys_sched (settle window).
+
+Repair block
+------------
+
+The architecture of the repair block was reviewed in the same way before its
+RTL was written. The tests named below are make targets of the repair block
+(``make test-<name>``), and every one of them passes in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RDR-1
+     - A cold boot with blank fuses loads every segment, so each is loaded
+       and empty. An analysis gives memory A spare row 0, a program fuses it,
+       and the block is reset. The boot keeps A's loaded but empty segment
+       rather than the fuse image, A stays unrepaired, and each retry burns
+       another fuse word.
+     - high
+     - Programming takes only spares that are in the memory, so a loaded
+       segment holds every fused spare. The boot merges spare by spare: an
+       enabled spare of a loaded segment is kept, and any other spare takes
+       its fuse record.
+     - repair_e2e_rdr1, repair_e2e_flow, repair_program.
+   * - RDR-2
+     - At a cold boot every segment is empty and the chain is stuck at 0
+       after segment k, or its segments are still in reset, or it is longer
+       or shorter than L. Both passes read zeros, the compare passes, the
+       update writes empty repairs and no chain error is raised.
+     - high
+     - Each pass shifts an 8-bit marker of both polarities and must see it
+       back at bits L+1 to L+8. First-pass data is used only after its marker
+       has checked. The segments leave reset before the block.
+     - repair_chain (broken, stuck-at-0, stuck-at-1, one bit longer, one bit
+       shorter, segments held in reset).
+   * - RDR-3
+     - Memory A has one spare row and two spare IOs, and row 5 fails in three
+       bits. Analysis 1 takes spare row 0, whose load is pending. Analysis 2
+       runs before a chain load, takes spare row 0 as a failing spare, finds
+       no row left and reports A unrepairable.
+     - high
+     - The table keeps an in-memory flag per spare. A spare in the memory
+       does not cover its row or IO, and a pending spare is pre-allocated in
+       every sub-analyzer and covers.
+     - repair_e2e_rdr3, repair_ana_exact (pending and in-memory spares
+       preloaded).
+   * - RDR-4
+     - A fuse word passes its blank check but no bit blows, and the record
+       goes to the next word. At boot the all-zero word ends the list and
+       every later record is lost, and the next program fails its blank check
+       for ever. Three unblown bits of a SEC-DED word can also decode as some
+       other memory's record.
+     - high
+     - Two commit bits are blown only after the word reads back correct. The
+       loader reads every word and skips blank, uncommitted and uncorrectable
+       ones. Records are appended after the highest non-blank word.
+     - repair_verify, repair_abort (blank words below the last record),
+       repair_image.
+   * - RDR-5
+     - With one slot, END(A) and then BEGIN(B) in the next cycle: the BEGIN's
+       slot lookup runs before END frees the slot, BEGIN(B) is refused and
+       every record of B is dropped. END(A) then BEGIN(A): the BEGIN's table
+       read passes END's write, and the second analysis reuses spare row 0.
+     - medium
+     - END frees its slot tag on lookup into a closing state. A BEGIN that
+       needs that slot or names that memory waits until END's table write
+       has been issued.
+     - repair_ana_stream1, repair_ana_stream, repair_e2e_stream_slot1,
+       repair_e2e_stream.
+   * - RDR-6
+     - A BIST engine is reset after BEGIN and never sends END. Its slot stays
+       open, and every chain load and program is refused until a block reset.
+     - low
+     - The CLEAR command frees every open slot without a result.
+     - repair_ana_stream (CLEAR with open slots), repair_commands.
+   * - RDR-7
+     - A reset during a program pulse drops the supply in the same cycle as
+       the strobe, which breaks the supply hold time that the fuse model
+       checks.
+     - low
+     - The specification states a reset as an aborted pulse whose bit may or
+       may not blow. The word stays uncommitted and is never loaded.
+     - repair_abort, repair_e2e_abort.
