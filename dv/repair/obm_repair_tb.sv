@@ -9,10 +9,10 @@ module obm_repair_tb #(
   import obm_repair_ref_pkg::*;
 
   // Build configurations
-  localparam int unsigned NUM_MEMS = CONFIG == 1 ? 128 : 6;
-  localparam int unsigned NUM_SLOTS = CONFIG == 1 ? 8 : 2;
-  localparam int unsigned FUSE_WORDS = CONFIG == 1 ? 256 : 16;
-  localparam int unsigned CHAIN_DIV = CONFIG == 1 ? 4 : 2;
+  localparam int unsigned NUM_MEMS = CONFIG != 0 ? 128 : 6;
+  localparam int unsigned NUM_SLOTS = CONFIG != 0 ? 8 : 2;
+  localparam int unsigned FUSE_WORDS = CONFIG != 0 ? 256 : 16;
+  localparam int unsigned CHAIN_DIV = CONFIG != 0 ? 4 : 2;
   localparam int unsigned FAW = obr_log2(FUSE_WORDS);
   localparam int unsigned HALF = 5;
 
@@ -214,7 +214,16 @@ module obm_repair_tb #(
       SHAPE5,
       SHAPE2
   };
-  localparam obr_geom_table_t GEOM = CONFIG == 1 ? GEOM_BIG : GEOM_SMALL;
+  // Longest segment of all, 49 bits, on every memory
+  localparam obr_geom_t SHAPE_LONGEST = '{
+      depth: 16384,
+      width: 144,
+      row_mux: 1,
+      spare_rows: 2,
+      spare_ios: 2
+  };
+  localparam obr_geom_table_t GEOM_LONGEST = '{default: SHAPE_LONGEST};
+  localparam obr_geom_table_t GEOM = CONFIG == 2 ? GEOM_LONGEST : CONFIG == 1 ? GEOM_BIG : GEOM_SMALL;
   localparam int unsigned MAX_W = obr_max_width(GEOM, NUM_MEMS);
   localparam int unsigned CHAIN_LEN = obr_chain_len(GEOM, NUM_MEMS);
 

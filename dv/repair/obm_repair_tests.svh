@@ -5,6 +5,11 @@ task automatic test_boot();
   blank_fuse();
   cold_boot();
   check_all("cold boot, blank fuses");
+  if (NUM_MEMS == 128) begin
+    $display("%s: boot of %0d memories, chain of %0d bits, took %0d cycles, %0s the 56,000 of the specification",
+             test_name, NUM_MEMS, CHAIN_LEN, boot_cycles, boot_cycles < 56000 ? "within" : "above");
+    if (boot_cycles >= 56000) error($sformatf("boot took %0d cycles", boot_cycles));
+  end
   for (int unsigned k = 0; k < NUM_MEMS; k++) begin
     if (ref_model.rows[k] != '0) error($sformatf("model row %0d is not empty", k));
   end

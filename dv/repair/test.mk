@@ -8,7 +8,7 @@ REPAIR_IMAGE    := dv/tests/cases/repair_fuse_image128.hex
 
 # The testbench's tasks land in one large C++ file that takes over twenty minutes at -O1, and
 # every run is short, so these builds compile at -O0
-QUICK_BUILDS += repair_boot repair_image
+QUICK_BUILDS += repair_boot repair_image repair_boot128
 
 # Six memories, two slots and sixteen fuse words, the first test builds it
 $(eval $(call obm_test,repair_boot,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=0,$(REPAIR_RUN) +test=boot +watchdog=200000))
@@ -35,3 +35,6 @@ $(eval $(call obm_repair_run,random,+watchdog=800000))
 
 # 128 memories of mixed geometry booting from a generated fuse image
 $(eval $(call obm_test,repair_image,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=1,$(REPAIR_RUN) +test=image +fuse_image=$(REPAIR_IMAGE) +watchdog=600000))
+
+# 128 memories with the longest segment, 49 bits each, for the boot time at blank fuses
+$(eval $(call obm_test,repair_boot128,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=2,$(REPAIR_RUN) +test=boot +watchdog=200000))
