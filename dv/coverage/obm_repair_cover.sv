@@ -14,6 +14,7 @@ module obm_repair_regs_cover (
     input logic        ready,
     input logic [31:0] err_loader,
     input logic [31:0] err_ana,
+    input logic        err_cmd_multi,
     input logic        evt_done,
     input logic        evt_chain_load,
     input logic        evt_record,
@@ -25,7 +26,7 @@ module obm_repair_regs_cover (
 
   logic [31:0] err;
 
-  assign err = err_loader | err_ana;
+  assign err = err_loader | err_ana | {19'd0, err_cmd_multi, 12'd0};
 
   // Commands
   c_cmd_chain_load :
@@ -127,6 +128,7 @@ bind obm_repair_apb obm_repair_regs_cover u_regs_cover (
     .ready           (ctl.ready),
     .err_loader      (32'(ctl.err_loader)),
     .err_ana         (32'(ctl.err_ana)),
+    .err_cmd_multi   (cmd_multi_q),
     .evt_done        (ctl.evt_done),
     .evt_chain_load  (ctl.evt_chain_load),
     .evt_record      (ctl.evt_record),

@@ -380,7 +380,7 @@ package obm_repair_ref_pkg;
     endfunction
 
     // CHAIN_LOAD command
-    function automatic void chain_load(bit chain_ok);
+    function automatic void chain_load(bit chain_ok, bit first_pass_ok = 1'b0);
       if (chain_ok) begin
         update_segments();
         for (int unsigned k = 0; k < num_mems; k++) begin
@@ -392,7 +392,7 @@ package obm_repair_ref_pkg;
         end
         count(CNT_CHAIN_LOADS);
       end else begin
-        raise(OBR_IRQ_CHAIN, ERR_CHAIN_PASS1);
+        raise(OBR_IRQ_CHAIN, first_pass_ok ? ERR_CHAIN_PASS2 : ERR_CHAIN_PASS1);
       end
       lstate = 1;
       raise(OBR_IRQ_DONE);

@@ -265,6 +265,24 @@ task automatic test_chain();
     chain_fault = 0;
   end
 
+  // Chain broken after the first pass of a chain load
+  progress("chain broken in the second pass");
+  analyze(2, 1);
+  clear_status();
+  begin
+    int err;
+    command(32'h1, 1'b0, 1'b0, err);
+    repeat (CHAIN_LEN + 12) @(posedge chain_shift);
+    chain_fault = 1;
+    break_at = $urandom_range(NUM_MEMS - 1);
+    wait_idle();
+    ref_model.chain_load(1'b0, 1'b1);
+    chain_fault = 0;
+  end
+  check_all("chain load, chain broken in the second pass");
+  chain_load();
+  check_all("chain load after the chain was mended");
+
   // Segments held in reset through the boot
   progress("segments held in reset");
   @(negedge clk);

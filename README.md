@@ -11,9 +11,16 @@ per domain. The method follows the TRSMarch paper on parallel transparent BIST
 of multiple embedded memory arrays (IEEE Transactions on Computer-Aided Design,
 2002), without its bit-serial scan chain and without its global MISR.
 
-This is release 1.1. Every feature is built, the reduced build is laid out
-with every sign-off figure met, and the gate-level tests pass on its synthesized
-and routed netlists. No data corruption or hang is known.
+Next to it sits its first companion, a built-in repair analyzer with a fuse
+loader. It finds a repair for each failing memory from the fail records of a
+memory BIST engine, keeps the chip's repairs in a one-time programmable fuse
+array, and loads them into the memories' spare rows and spare IOs at every
+power-up. It has no RTL connection to the transparent BIST block and can be
+used alone, with any engine that sends its fail stream.
+
+This is release 1.2. Every feature of both blocks is built and tested, and no
+data corruption or hang is known in either. The known issues below list what
+is still off target.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -26,6 +33,23 @@ and routed netlists. No data corruption or hang is known.
                │   ▲ tagged raw read data   ▲   │
                ▼   │                        │   └──► mission read data
             obm_signature        mission port (req, we, addr, wdata, ready)
+```
+
+The repair block:
+
+```
+ fail stream ──► obm_repair_analyzer ──┐                  ┌──► fuse macro
+ (BEGIN/FAIL/END)  slots, sub-analyzers │                  │
+                                        ▼                  │
+        APB4 ──► obm_repair_apb ◄──► obm_repair_table ◄──► obm_fuse_ctrl
+  irq_o ◄───────┘  commands         (one-port RAM)    ▲   (read, program, SEC-DED)
+                                        ▲             │
+                                obm_repair_loader ────┘  (boot, chain load, program walk)
+                                        │
+                                obm_repair_chain ──► segment 0 ──► … ──► segment N-1 ──┐
+                                        ▲                                              │
+                                        └────────────── chain return ◄─────────────────┘
+          obm_repair_segment: one beside each memory, drives its spare row and spare IO pins
 ```
 
 ## Features
@@ -48,6 +72,48 @@ and routed netlists. No data corruption or hang is known.
   scheduling logic.
 - Build options EXTENDED_EN, FORCED_SLOT_EN and FAIL_LOG_EN remove their logic.
 
+The repair block:
+
+- A fail stream of BEGIN, FAIL and END records taken at one record per cycle,
+  up to 16 analysis slots, and six sub-analyzers per slot, one for each order
+  of two spare rows and two spare IOs. The analysis is exact: it finds a repair
+  whenever one exists with the free spares, and one with the fewest spares.
+- Spares already in the memory and spares whose load is still pending are told
+  apart, so two analyses before one chain load give one repair, and a spare
+  that itself fails is replaced by the next.
+- A repair table in one RAM, 128 memories of 64 to 16,384 words and 8 to 144
+  bits with up to two spare rows and two spare IOs each.
+- A fuse controller with programmable read, pulse, setup, hold and gap times,
+  blank check, read-back verify and bit retry, SEC-DED records and two commit
+  bits blown last, so that a half-programmed word is never loaded.
+- A serial repair chain with an 8-bit marker in both passes, which finds a
+  broken, stuck or wrongly sized chain even at a cold boot, a divided shift
+  rate, and segments that keep their repair through a reset of the block.
+- An automatic boot that merges the chain and the fuses spare by spare, a
+  soft repair by chain load, and a programming walk behind an unlock key and
+  the chip's `pgm_allow_i`.
+
+The repair block's specification is
+[doc/repair_interface.rst](doc/repair_interface.rst) and its microarchitecture
+[doc/repair_design.rst](doc/repair_design.rst). Software uses
+[sw/obm_repair_regs.h](sw/obm_repair_regs.h).
+
+### Using the repair block
+
+You build `obm_repair_top` from rtl/obm_repair.f and a RAM list
+(rtl/obm_ram_generic.f in simulation, syn/asap7/obm_sram_1rw.sv on ASAP7),
+with rtl/obm_repair_chk.f for the bound checkers. No file of the transparent
+BIST block is needed. You describe each memory in the `GEOM` parameter and
+place one `obm_repair_segment` beside each memory, on the chain from
+`chain_so_o` back to `chain_si_i`, with the memory's own power-on reset. Hold
+the memories in reset until `repair_ready_o` rises.
+
+Next to the transparent BIST block the two share the clock and nothing else.
+That block tests in the field and keeps its own results. The repair block
+takes the fail records of a manufacturing or power-on BIST engine, which must
+take the memories offline while it writes its own backgrounds, and its repairs
+then hold for every later transparent run.
+
 The specification is [doc/interface.rst](doc/interface.rst), the
 microarchitecture is [doc/design.rst](doc/design.rst) and the design review
 table is [doc/design_review.rst](doc/design_review.rst). Software uses
@@ -65,12 +131,12 @@ It runs these targets, which you can also run alone:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `obm_top`, default build and each build option at 0 (waivers in rtl/lint.vlt, each with its reason) |
-| `make test` | every self-checking unit and top-level test, fixed seeds, random initial state, assertions on, from 1 to 128 arrays |
+| `make lint` | Verilator `-Wall` and slang on `obm_top`, default build and each build option at 0 (waivers in rtl/lint.vlt, each with its reason), and on `obm_repair_top` at its defaults and at 1 and 128 memories (waivers in rtl/obm_repair_lint.vlt) |
+| `make test` | every self-checking unit and top-level test of both blocks, fixed seeds, random initial state, assertions on, from 1 to 128 arrays or memories |
 | `make test-<name>` | one test, for example `make test-wrapper` |
-| `make elab` | Yosys reads the whole design on every build option and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits |
-| `make coverage` | merges the line, branch and cover-point data that the test runs wrote, against the exclusions in dv/coverage/exclusions.txt, and fails on a test-plan or checker cover point that is never reached |
+| `make elab` | Yosys reads each block on every build option and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits, of the repair block's SEC-DED code over every data word, and of its segment (the active stage changes only on update) at five geometries |
+| `make coverage` | merges the line, branch and cover-point data that the test runs wrote, against the exclusions in dv/coverage/exclusions.txt, and fails on a test-plan or checker cover point that is never reached, once for each block |
 | `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv (deliberate test bugs) to a copy of the tree and runs the test that must catch it, or proves it equivalent with its Yosys script in dv/mutants/equiv |
 
 Every test binary is built once. The builds that reach RTL lines count
@@ -80,14 +146,18 @@ uncovered, because the counters slow their long runs two to three times and
 the merged figures are the same without them. The fairness runs of 18 arrays
 share the main system binary. Builds whose runs take seconds compile their C++
 at -O0, the others at -O1. The tests of the 128-array binary run under a make
-of their own, with job slots of its own, which starts its two 2,000,000-cycle
-runs as soon as the binary is built, and every other job runs at a lower
-priority. A mutant's test stops at its first error (`+stop_on_error`).
+of their own, with job slots of its own, which starts its runs as soon as the
+binary is built, and every other job runs at a lower priority. A mutant's test
+stops at its first error (`+stop_on_error`). The two 2,000,000-cycle fairness
+runs at 128 arrays take about 20 minutes each, so they run in `make regress`
+rather than in `make test`, and a 400,000-cycle run at cap 4 on the same binary
+(`make test-sys128_fair_short`) stays in `make test`.
 
 Outside the continuous integration (FLOW_HOME must point at the OpenROAD flow):
 
 | target | what it does |
 |---|---|
+| `make regress` | the two 2,000,000-cycle fairness runs at 128 arrays, cap 4 and cap 16 |
 | `make model` | the two Murphi models of the wrapper protocol (Debian package rumur) |
 | `make synth` | ASAP7 synthesis of a 128-array configuration, its timing report by path group, and cells and flops per tile |
 | `make pnr` | the stock OpenROAD flow on the reduced 4-array configuration, its timing at both corners, and the sign-off table of syn/report_pnr.py, which fails on a missing report, section or figure and on any figure off target |
@@ -95,12 +165,16 @@ Outside the continuous integration (FLOW_HOME must point at the OpenROAD flow):
 | `make gl-test` | one top-level test (base run, abort by a mission write with its restore, mission reads throughout) on the RTL of the reduced build and then on its netlist |
 | `make gl-reset` | the netlist of the reduced build started from X in Icarus, both resets held, every control output known after release, and a mission write and read in the first cycles |
 | `make gl-synth` | synthesis of the reduced build alone, for the gate-level targets |
+| `make synth-repair` | ASAP7 synthesis of the repair block at 128 memories of mixed geometry, 8 slots and 256 fuse words, its timing by path group, and cells and flops per unit |
+| `make pnr-repair` | the stock OpenROAD flow on the same repair configuration with 2 analysis slots, which keeps it under 40,000 cells, its timing at both corners and the sign-off table |
+| `make pnr-repair-report` | the sign-off table of the repair layout already built |
 
 The gate-level targets take the routed netlist of `make pnr` when there is one
 and the synthesized netlist otherwise, and print which. `NETLIST=<file>`
 chooses another.
 
 File lists: rtl/obm.f is the design, rtl/obm_chk.f the bound checkers,
+rtl/obm_repair.f and rtl/obm_repair_chk.f the same for the repair block,
 rtl/obm_ram_generic.f the generic RAM model and syn/obm_ram_asap7.f the ASAP7
 RAM mapping with the project's own simulation models of the fakeram7 macros.
 
@@ -123,9 +197,10 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | domain shares, 18 arrays, weights 1 to 8, cap 4, saturated, 2,000,000 cycles | within 5 points of 2.78 to 22.22 % | 2.78, 5.56, 8.33, 11.12, 13.89, 16.66, 19.45, 22.21 % | `make test-sys_fair_w8` |
 | domain shares, one weight-16 and seven weight-1 domains | 69.57 % and 4.35 %, within 5 points | 69.48 % and 4.34 to 4.39 % | `make test-sys_fair_mix1` |
 | domain shares, seven weight-16 and one weight-1 domain, 256-word arrays | 14.16 % and 0.88 %, within 5 points | 14.15 to 14.16 % and 0.93 % | `make test-sys_fair_mix2` |
-| domain shares, 128 arrays, weights 8, 1, 7, 5, 6, 4, 3, 2, cap 4, saturated, 2,000,000 cycles | within 5 points of 22.22, 2.78, 19.44, 13.89, 16.67, 11.11, 8.33, 5.56 % | 22.20, 2.78, 19.46, 13.88, 16.67, 11.12, 8.33, 5.56 % (model within 0.03 points) | `make test-sys128_fair_cap4` |
-| same at cap 16 | same | 22.21, 2.78, 19.44, 13.91, 16.67, 11.11, 8.33, 5.56 % (model within 0.03 points) | `make test-sys128_fair_cap16` |
-| most arrays in flight, counted from START to the terminal event at the tree root | the cap | 4 at cap 4, 16 at cap 16, 1 at cap 1 | `make test-sys128_fair_cap4`, `-cap16`, `make test-sys128` |
+| domain shares, 128 arrays, weights 8, 1, 7, 5, 6, 4, 3, 2, cap 4, saturated, 2,000,000 cycles | within 5 points of 22.22, 2.78, 19.44, 13.89, 16.67, 11.11, 8.33, 5.56 % | 22.20, 2.78, 19.46, 13.88, 16.67, 11.12, 8.33, 5.56 % (model within 0.03 points), measured in release 1.1 and not rerun on this revision | `make test-sys128_fair_cap4` (in `make regress`) |
+| same at cap 16 | same | 22.21, 2.78, 19.44, 13.91, 16.67, 11.11, 8.33, 5.56 % (model within 0.03 points), measured in release 1.1 and not rerun on this revision | `make test-sys128_fair_cap16` (in `make regress`) |
+| same at cap 4 over 400,000 cycles | same | 21.98, 2.78, 19.28, 14.13, 16.74, 11.17, 8.39, 5.53 % | `make test-sys128_fair_short` |
+| most arrays in flight, counted from START to the terminal event at the tree root | the cap | 4 at cap 4, 16 at cap 16, 1 at cap 1 | `make test-sys128_fair_short`, `make test-sys128_fair_cap16`, `make test-sys128` |
 | domain shares, one array per domain, weights 16 and 1 at cap 1, three mixes at cap 2 and 3, domains 2 and 6 without arrays | within 5 points of the scheduler model | 92.16 % and 7.84 % against 92.28 % and 7.72 % at cap 1, every share within 0.3 points | `make test-top_domain_weights`, `make test-top_domain_sched` |
 | bist reset with 16 dirty maps at cap 16, 128 arrays | 16 RESTORING, each ends ABORTED (bist reset), at most 16 in flight, no START in the settle window (288 cycles) | as specified, first START 455 cycles after release | `make test-sys128_restore` |
 | terminal events per START at the tree root, 128 arrays, disables with every slot full | exactly one | exactly one (162 STARTs over eight rounds), every map clean, every word holds its last mission-written value | `make test-sys128_disable` |
@@ -150,6 +225,27 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | gate-level reset from X in Icarus, synthesized and routed reduced build | every control output known, first-cycle write read back | pass on both, 2,026 checks each | `make gl-reset` |
 | gate-level top-level test, reduced build | pass, checked as in RTL | pass on the RTL, the synthesized netlist and the routed netlist, 20,039 checks each | `make gl-test` |
 
+The repair block's figures, each printed by the make target in its row on
+fixed seeds:
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| analyzer against an exhaustive search of the free spare rows and IOs, random fault maps near the edge of repairability on 128 drawn geometries (0 to 2 spares of each kind, some in the memory, some pending) | at least 20,000 maps, agreement on every map, every repair covers every fail with the fewest spares | 20,000 maps, 1,118,274 records, 0 disagreements: rows 1,394 repairable and 2,232 not, IOs 1,101 and 2,033, clusters 1,706 and 1,928, scattered 2,111 and 1,913, mixed 1,001 and 2,200, faulty spares 1,141 and 636, fault-free 604 | `make test-repair_ana_exact` |
+| same on one slot, 10 memories | agreement on every map | 3,000 maps, 0 disagreements | `make test-repair_ana_exact1` |
+| reference analyzer against the search, no RTL | agreement | 10,000 maps, 0 disagreements | `make test-repair_ana_model` |
+| FAIL records taken per cycle, back to back, at the top level | 1 per cycle | 1.0000 (1,000 records in 1,000 cycles), also at one slot | `make test-repair_e2e_rate`, `make test-repair_e2e_rate_slot1` |
+| stall cycles of BEGIN and END back to back, and of dropped records | at most one per BEGIN or END, none for a dropped record | 0 | `make test-repair_ana_stream`, `make test-repair_e2e_stream` |
+| boot, reset release to `repair_ready_o`, 128 memories of the longest segment (49 bits, chain of 6,272 bits), blank fuses, CHAIN_DIV 4, reset fuse timing | fewer than 56,000 cycles | 54,733 cycles | `make test-repair_boot128` |
+| boot, 128 memories of mixed geometry from a fuse image with clean, corrected, uncorrectable, uncommitted, invalid and blank words | fewer than 56,000 cycles | 25,821 cycles | `make test-repair_image` |
+| end to end, 8 memories: inject faults, analyze, chain load, retest, program, block reset, retest, cold boot, retest | zero fails on every repairable memory | fails per memory before repair 16, 713, 2,314, 6, 15, 0, 7, 22. Two memories whose first spare was faulty are mended by a second analysis and load, and from then on only the memory reported UNREPAIRABLE fails (15), after the program (12 fuse records), the block reset and the cold boot alike | `make test-repair_e2e_flow` |
+| SEC-DED decoder over every data word | every single-bit error corrected, every double-bit error flagged | proved, abc pdr and k-induction | `make formal` |
+| segment outputs | change only after an update or a reset | proved at five geometries, k-induction and abc pdr | `make formal` |
+| one-line RTL mutants of the repair units (M32 to M46 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 14 caught, 1 proved equivalent with Yosys (M39), none waived | `make mutants` |
+| RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.3 % lines (1,214 of 1,288), 93.6 % branches (409 of 437), 35 of 35 cover points, 30 of 30 checker cover points | `make coverage` |
+| worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +303.9 ps in to register, +1,414.0 ps register to register, +881.6 ps register to output (see known issues) | `make synth-repair` |
+| worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.6 ps in to register, +25.2 ps register to output | `make synth-repair` |
+| cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,745 cells, 5,358 flops, 6 fakeram7_64x25 macros; analyzer 37,439 cells and 3,918 flops, loader 4,243 and 634, register file 2,395 and 356, fuse controller 1,467 and 219, table 1,140 and 218, chain 61 and 13 | `make synth-repair` |
+
 The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 
 | r | 1 | 2 | 3 | 4 | 5 | 6 | 7 | 8 | 9 | 10 |
@@ -172,6 +268,19 @@ log (FAIL_LOG_DEPTH 8 or 4) or FAIL_LOG_EN = 0 saves a further 2,300 to 4,800
 cells.
 
 ## Known issues
+
+Repair block:
+
+- The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
+- The `make synth-repair` figures were measured on the RTL before three later changes: RETRY 0 now gives no extra verify round, every chain strobe (capture and update as well as shift) keeps the CHAIN_DIV spacing, and the fuse strobes and supply are gated by the reset. The synthesis was not rerun after them.
+- `make pnr-repair` has not completed a layout. One run at 128 memories and 2 slots (27,591 cells after synthesis) passed placement, clock-tree synthesis and global routing with +63.05 ps worst setup slack and no negative total at the slow corner, and was stopped in detailed routing (6,477 violations left in its first optimization iteration) to free the machine for the timing of the CI runs. No routed, DRC or hold figure of the repair block exists yet, so the layout targets of the repair block are open.
+- A chain shift takes at least four cycles, the round trip of the loader's request and the chain unit's acknowledge. CHAIN_DIV 1 to 3 therefore shift no faster than 4. The specification sets only the minimum spacing, which holds.
+- The table keeps the read data of each of its three users in a hold register (213 flops), although every user takes its row in the cycle of `rvalid`.
+- Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
+- Only the analyzer testbench stops at its first error under `+stop_on_error`. The other repair tests run to their end in a mutant job, which costs a few seconds each.
+- The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the 56,000 of the plan. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
+
+Transparent BIST block:
 
 - `make synth` at 128 arrays misses its hold target before placement by 1.5 ps at the fast corner: a register drives the write data of a 256x34 fakeram7 macro through too little delay (68.5 ps against the macro's 70 ps hold time). The target is checked on the netlist before clock-tree synthesis and hold repair, which add the buffer such a path needs. The routed reduced build, where hold is repaired, meets hold with +15.2 ps. The full run took 1 h 39 min (NUM_CORES=2).
 - Every tile is above the plan's flop budget of about 4W + 135 (200 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf 73 before synthesis merges its configuration registers across tiles.
