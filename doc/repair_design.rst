@@ -294,9 +294,10 @@ one-entry buffer, and a read is held only while that buffer is full.
 
 A shift takes four cycles at CHAIN_DIV 4 or below, a word read READ + 4 and a
 row of the walk three. A boot with its two passes therefore takes about
-8 x (L + 8) + (READ + 4) x FUSE_WORDS + 3 x NUM_MEMS cycles. At 128 memories of 49 chain bits that is
-50,240 + 4,096 + 384 = 54,720. A boot in a unit testbench at that size took
-54,732 cycles, within the specified 56,000.
+8 x (L + 8) + (READ + 4) x FUSE_WORDS + 3 x NUM_MEMS cycles. At 128 memories
+of 49 chain bits that is 50,240 + 4,096 + 384 = 54,720. ``make
+test-repair_boot128`` measures 54,733 cycles at that size, within the
+specified 56,000.
 
 A chain load runs START, PASS1 without capture, PASS2, UPDATE and WALK. A
 program repeats PGM_READ and PGM_WAIT for each row, PGM_PICK for the lowest

@@ -278,7 +278,7 @@ Repair block:
 - The table keeps the read data of each of its three users in a hold register (213 flops), although every user takes its row in the cycle of `rvalid`.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
 - Only the analyzer testbench stops at its first error under `+stop_on_error`. The other repair tests run to their end in a mutant job, which costs a few seconds each.
-- The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the 56,000 of the plan. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
+- The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
 
 Transparent BIST block:
 
