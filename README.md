@@ -18,9 +18,11 @@ array, and loads them into the memories' spare rows and spare IOs at every
 power-up. It has no RTL connection to the transparent BIST block and can be
 used alone, with any engine that sends its fail stream.
 
-This is release 1.2. Every feature of both blocks is built and tested, and no
-data corruption or hang is known in either. The known issues below list what
-is still off target.
+This revision adds the repair block to release 1.1. Every feature of both
+blocks is built and tested, and no data corruption or hang is known in either.
+The repair block has not yet completed its layout (`make pnr-repair`) and
+`make ci` misses its 2-core time limit, so the revision is not called a
+release. The known issues below list what is off target.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -212,7 +214,7 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 27 min 06 s on 6 of the 8 cores (`taskset -c 2-7 bash .ci/run`) and 87 min 03 s on the other 2 (`taskset -c 0,1 bash .ci/run`), side by side on clean clones, every target met (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
+| `make ci` wall time on a clean clone, both blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 28 min 11 s on 8 cores, alone on the machine, with 12,269 CPU s of user time and 886 s of system time. 34 min 19 s on 6 cores (`taskset -c 2-7`) beside a 2-core run. The 2-core run was stopped unfinished, and from the CPU time it needs at least 110 minutes (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -269,6 +271,8 @@ cells.
 
 ## Known issues
 
+- `make ci` of both blocks misses the 2-core limit. On 8 cores it took 28 min 11 s on a clean clone with an empty HOME, within its 30 minutes, and used 13,155 CPU seconds (12,269 user, 886 system), so on 2 cores it needs at least 110 minutes against 90. The 2-core run itself (`taskset -c 0,1 bash .ci/run`) was started beside a 6-core run (34 min 19 s) and stopped unfinished after 36 minutes, so no 2-core figure was measured. The two 2,000,000-cycle fairness runs, about 2,500 CPU s, moved to `make regress`. By difference from the profile of the release 1.0 tree (10,829 CPU s), the repair block's builds, runs, mutant jobs and proofs add about 5,500 CPU s. That is an estimate, because this tree was not profiled job by job. The release 1.1 figures were 27 min 06 s on 6 cores and 87 min 03 s on 2 cores. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
+
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
@@ -284,7 +288,6 @@ Transparent BIST block:
 
 - `make synth` at 128 arrays misses its hold target before placement by 1.5 ps at the fast corner: a register drives the write data of a 256x34 fakeram7 macro through too little delay (68.5 ps against the macro's 70 ps hold time). The target is checked on the netlist before clock-tree synthesis and hold repair, which add the buffer such a path needs. The routed reduced build, where hold is repaired, meets hold with +15.2 ps. The full run took 1 h 39 min (NUM_CORES=2).
 - Every tile is above the plan's flop budget of about 4W + 135 (200 flops at W = 8 against 167, 769 at W = 144 against 711, `make synth`). The real cost is nearer 4W + 230: the signature unit is 3W + 16, the wrapper W + 43, the sequencer about 100 and the leaf 73 before synthesis merges its configuration registers across tiles.
-- `make ci` meets both time limits, but the 2-core figure has little margin. The 2-core run (87 min 03 s, `taskset -c 0,1 bash .ci/run` on a clean clone) ran beside the 6-core run (27 min 06 s, `taskset -c 2-7`) for its first 56 minutes, on the revision before the make of the 128-array runs got job slots of its own. The neighbour's load slowed its two 2,000,000-cycle runs to 1,726 and 1,378 CPU seconds, against 1,220 and 1,245 s in the 6-core run, and in the two job slots of `make -j2` those runs held both slots for about 35 minutes while the other builds waited. Neither figure was measured alone on the machine, and the full 8-core run was not timed. A profile of the release 1.0 tree under `make -j8 -k ci` counted 10,829 CPU seconds: 5,678 in Verilator builds, 3,724 in test runs and 1,365 in mutant jobs. This release cuts it with -O0 for the builds whose runs take seconds (the wrapper and tile builds went from 319 to 149 CPU s), -O1 for the 128-array build (about 700 CPU s less, and no slower to run), one system build fewer, the first-error stop for mutant tests and Yosys proofs for M16 and M18 (the eqy proof of M18 took 410 CPU s). Verilator's multithreading was tried on the 128-array build and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 - Mutant M10 (reset value of `fetch_down_q`) is waived because the register is loaded at every restore fetch before it is read, so its reset value is never observed. Mutants M16 and M18 are equivalent to the design, and `make mutants` proves both with Yosys: M16 by induction on a miter of the outputs at the eight array counts the project builds, because the extra iteration writes tree entries that no output reads, and M18 with equiv_simple over every register, at the default parameters only. Mutant M12 left the table because Verilator never finished elaborating it, and M31 was drawn in its place. M06 was redrawn on the leaf's decode line after the leaf began to compare the array number on the way in, and M04 on the same condition of `first_phase` after that function was given a single exit.
 - The saturation of the 32-bit RUN_COUNT, ABORT_COUNT and FAIL_COUNT counters and of CONSEC_ABORTS is tested only in the register unit bench (`make test-regs`), which preloads one counter of each kind a few counts below its top by a hierarchical write and then counts up with real events.
 - The RESTORING decode in `obm_scheduler.sv` still skips an array that is in flight or started in the same cycle. The settle window rules out both, and the controller checker now asserts that neither happens, so the guard is defensive only.
