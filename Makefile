@@ -72,46 +72,43 @@ tools-check:
 	@for t in $(VERILATOR) $(SLANG) $(YOSYS); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 
-# Lint: Verilator -Wall and slang on every build option
-lint: tools-check
-	@for opt in $(BUILD_OPTIONS); do \
-	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
-	  echo "lint: verilator $(TOP) $$opt"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(RAM_F) -f $(CHK_F) \
-	    --top-module $(TOP) $$g; \
-	  echo "lint: slang $(TOP) $$opt"; \
-	  $(SLANG) -q -f $(RTL_F) -f $(RAM_F) -f $(CHK_F) --top $(TOP) $$g; \
-	done
-	@for opt in $(REPAIR_OPTIONS); do \
-	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
-	  echo "lint: verilator $(REPAIR_TOP) $$opt"; \
-	  $(VERILATOR) --lint-only -Wall $(REPAIR_VLT) -f $(REPAIR_F) -f $(RAM_F) -f $(REPAIR_CHK_F) \
-	    --top-module $(REPAIR_TOP) $$g; \
-	  echo "lint: slang $(REPAIR_TOP) $$opt"; \
-	  $(SLANG) -q -f $(REPAIR_F) -f $(RAM_F) -f $(REPAIR_CHK_F) --top $(REPAIR_TOP) $$g; \
-	done
+# Lint one top on each of its build options with Verilator -Wall and slang
+# $(1) top, $(2) build options, $(3) waiver file, $(4) design list, $(5) checker list
+define obm_lint_top
+for opt in $(2); do \
+  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
+  echo "lint: verilator $(1) $$opt"; \
+  $(VERILATOR) --lint-only -Wall $(3) -f $(4) -f $(RAM_F) -f $(5) --top-module $(1) $$g; \
+  echo "lint: slang $(1) $$opt"; \
+  $(SLANG) -q -f $(4) -f $(RAM_F) -f $(5) --top $(1) $$g; \
+done
+endef
 
-# Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
+# Elaborate one top on each of its build options in Yosys, no latch, loop, undriven or
+# multi-driven net
+# $(1) top, $(2) build options, $(3) design list, $(4) log file
+define obm_elab_top
+for opt in $(2); do \
+  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
+  echo "elab: yosys $(1) $$opt"; \
+  files=$$(cat $(3) $(RAM_F) | grep -v '^\s*//' | grep -v '^\s*$$' | tr '\n' ' '); \
+  $(YOSYS) -q -l $(4) -p "read_slang $$files --top $(1) $$g; \
+    hierarchy -check -top $(1); proc; opt_clean; \
+    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+    check -assert"; \
+done
+endef
+
+# Lint: both blocks on every build option
+lint: tools-check
+	@$(call obm_lint_top,$(TOP),$(BUILD_OPTIONS),rtl/lint.vlt,$(RTL_F),$(CHK_F))
+	@$(call obm_lint_top,$(REPAIR_TOP),$(REPAIR_OPTIONS),$(REPAIR_VLT),$(REPAIR_F),$(REPAIR_CHK_F))
+
+# Elab: Yosys reads each block whole
 elab: tools-check
 	@mkdir -p $(BUILD)/elab
-	@for opt in $(BUILD_OPTIONS); do \
-	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
-	  echo "elab: yosys $(TOP) $$opt"; \
-	  files=$$(cat $(RTL_F) $(RAM_F) | grep -v '^\s*//' | grep -v '^\s*$$' | tr '\n' ' '); \
-	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang $$files --top $(TOP) $$g; \
-	    hierarchy -check -top $(TOP); proc; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert"; \
-	done
-	@for opt in $(REPAIR_OPTIONS); do \
-	  g=$$([ "$$opt" = default ] && echo "" || echo "$$opt"); \
-	  echo "elab: yosys $(REPAIR_TOP) $$opt"; \
-	  files=$$(cat $(REPAIR_F) $(RAM_F) | grep -v '^\s*//' | grep -v '^\s*$$' | tr '\n' ' '); \
-	  $(YOSYS) -q -l $(BUILD)/elab/yosys_repair.log -p "read_slang $$files --top $(REPAIR_TOP) $$g; \
-	    hierarchy -check -top $(REPAIR_TOP); proc; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert"; \
-	done
+	@$(call obm_elab_top,$(TOP),$(BUILD_OPTIONS),$(RTL_F),$(BUILD)/elab/yosys.log)
+	@$(call obm_elab_top,$(REPAIR_TOP),$(REPAIR_OPTIONS),$(REPAIR_F),$(BUILD)/elab/yosys_repair.log)
 
 # Test: every testbench registered by a dv/*/test.mk fragment
 # A test that reads the whole design list also gets the bound checkers. A covered build

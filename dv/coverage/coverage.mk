@@ -7,15 +7,11 @@
 # them.
 COVERAGE_PATTERNS := wrapper tile_% signature net_% sched regs% sys_% top_% repair%
 COVERAGE_EXCLUDE  := sys_header top_model sys_regs top_detect repair_header repair_ana_model
-COVER_FILES       := dv/coverage/obm_cover.vlt dv/coverage/obm_cover.sv
-COVER_FLAGS       := --coverage-line --coverage-user $(COVER_FILES)
 
-# The repair block has cover points of its own, bound into its units
-REPAIR_COVER_FILES := dv/coverage/obm_cover.vlt dv/coverage/obm_repair_cover.sv
-REPAIR_COVER_FLAGS := --coverage-line --coverage-user $(REPAIR_COVER_FILES)
-
-obm_cover_files = $(if $(filter repair%,$(1)),$(REPAIR_COVER_FILES),$(COVER_FILES))
-obm_cover_flags = $(if $(filter repair%,$(1)),$(REPAIR_COVER_FLAGS),$(COVER_FLAGS))
+# Each block binds cover points of its own into its units
+obm_cover_files = dv/coverage/obm_cover.vlt \
+                  $(if $(filter repair%,$(1)),dv/coverage/obm_repair_cover.sv,dv/coverage/obm_cover.sv)
+obm_cover_flags = --coverage-line --coverage-user $(call obm_cover_files,$(1))
 
 obm_covered = $(filter-out $(COVERAGE_EXCLUDE),$(filter $(COVERAGE_PATTERNS),$(1)))
 
