@@ -237,7 +237,7 @@ module obm_repair_analyzer
     end
   end
 
-  // Hold the stream while the skid register is taken or a clear drains
+  // Hold the stream while the skid register is full or a clear drains
   assign clear_wait = (ctl.cmd_clear || clear_q) && (pipe_busy || take);
   assign clear_done = (ctl.cmd_clear || clear_q) && !pipe_busy && !take;
 

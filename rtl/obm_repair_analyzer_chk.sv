@@ -32,6 +32,7 @@ module obm_repair_analyzer_chk
     input logic [NUM_SLOTS-1:0][          1:0] slot_state_q,
     input logic [NUM_SLOTS-1:0][OBR_MEM_W-1:0] slot_mem_q,
 
+    input logic                                sk_valid_q,
     input logic                                lk_valid_q,
     input logic                                lk_wait,
     input logic [ NUM_SLOTS-1:0]               closing_hit,
@@ -49,6 +50,8 @@ module obm_repair_analyzer_chk
 );
 
   localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_CLOSING = 2'd2;
+  localparam int unsigned WAIT_BOUND = 8;
 
   typedef struct packed {
     logic [1:0]                 row_valid;
@@ -63,6 +66,8 @@ module obm_repair_analyzer_chk
   logic                memory_unique;
   logic [NUM_SUBS-1:0] sub_covers;
   logic [NUM_SUBS-1:0] sub_in_order;
+  logic                closing_read;
+  logic [         3:0] wait_q;
 
   // Count slots and look for two on one memory
   always_comb begin
@@ -76,6 +81,25 @@ module obm_repair_analyzer_chk
           memory_unique = 1'b0;
         end
       end
+    end
+  end
+
+  // Look for a read of a memory whose END has not written its row
+  always_comb begin
+    closing_read = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if ((slot_state_q[s] == SLOT_CLOSING) && (TAW'(slot_mem_q[s]) == tbl_addr)) begin
+        closing_read = tbl_req && tbl_gnt && !tbl_we;
+      end
+    end
+  end
+
+  // Count the cycles a BEGIN has waited in lookup
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(lk_valid_q && lk_wait)) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 4'd1;
     end
   end
 
@@ -115,6 +139,9 @@ module obm_repair_analyzer_chk
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !fs_ready_o);
 
+  a_skid_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fs_valid_i && fs_ready_o |-> !sk_valid_q);
+
   a_busy_on_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fs_valid_i && fs_ready_o |-> ana_busy);
 
@@ -127,6 +154,10 @@ module obm_repair_analyzer_chk
 
   a_busy_with_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (used != '0) |-> ana_busy);
+
+  a_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lk_valid_q && lk_wait |-> wait_q < 4'(WAIT_BOUND));
 
   a_init_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -148,6 +179,9 @@ module obm_repair_analyzer_chk
   )) && (!tbl_we || (tbl_wdata == $past(
       tbl_wdata
   ))));
+
+  a_write_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !closing_read);
 
   a_read_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> tbl_rvalid);
@@ -217,6 +251,7 @@ bind obm_repair_analyzer obm_repair_analyzer_chk #(
     .tbl_rvalid   (tbl.rvalid),
     .slot_state_q (slot_state_q),
     .slot_mem_q   (slot_mem_q),
+    .sk_valid_q   (sk_valid_q),
     .lk_valid_q   (lk_valid_q),
     .lk_wait      (lk_wait),
     .closing_hit  (closing_hit),

@@ -27,7 +27,7 @@ module obm_repair_mask_group #(
       .prefix_o(prefix)
   );
 
-  // Encode the bit of each rank, lower[b][j] set when more than j-1 bits lie lower b
+  // Find the bit of each rank, lower[b][j] set when at least j bits lie below bit b
   always_comb begin
     pos_o = '0;
     for (int unsigned b = 0; b < GROUP_W; b++) begin
