@@ -192,13 +192,18 @@ module obm_fuse_ctrl_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) supply_rise |-> low_q >= gap_need_q)
   else $error("obm_fuse_ctrl: supply rose %0d cycles after it fell", low_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pgm_rise |-> !pgm_seen_q && supply_high_q == setup_need_q)
+      pgm_rise |-> !supply_rise && !pgm_seen_q && supply_high_q == setup_need_q)
   else $error("obm_fuse_ctrl: program strobe %0d cycles after the supply", supply_high_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pgm_fall |-> pgm_high_q == pulse_need_q)
   else $error("obm_fuse_ctrl: program strobe %0d cycles wide", pgm_high_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fuse_pgm_o |-> pgm_high_q < pulse_need_q)
+  else $error("obm_fuse_ctrl: program strobe too wide");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       supply_fall |-> pgm_seen_q && hold_q == hold_need_q)
   else $error("obm_fuse_ctrl: supply fell %0d cycles after the program strobe", hold_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fuse_supply_o && !fuse_pgm_o && pgm_seen_q && !supply_rise |-> hold_q < hold_need_q)
+  else $error("obm_fuse_ctrl: supply hold too long");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fuse_supply_o && !fuse_pgm_o && !pgm_seen_q |->
       supply_high_q < setup_need_q || supply_rise)
@@ -206,6 +211,15 @@ module obm_fuse_ctrl_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fuse_supply_o || supply_q |-> fuse_addr_o == addr_q && fuse_bit_o == bit_q)
   else $error("obm_fuse_ctrl: program address or bit not stable");
+
+  // Strobes and supply only on the word of the operation
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fuse_read_o || fuse_supply_o |-> op_req && fuse_addr_o == op_word)
+  else $error("obm_fuse_ctrl: strobe or supply on word %0d, not the requested word", fuse_addr_o);
+
+  // Check the pins in reset as well, because a pulse under way must end as the reset falls
+  assert property (@(posedge clk_i) !rst_ni |-> !fuse_read_o && !fuse_pgm_o && !fuse_supply_o)
+  else $error("obm_fuse_ctrl: strobe or supply high in reset");
 
   // Pulses only for a program operation with the chip's consent
   assert property (@(posedge clk_i) disable iff (!rst_ni) supply_rise |-> op_req && op_op == OBR_FUSE_PROGRAM)

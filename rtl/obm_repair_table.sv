@@ -28,9 +28,6 @@ module obm_repair_table
   logic               ana_rvalid_q;
   logic               win_rvalid_q;
   logic               ldr_rvalid_q;
-  obr_row_t           ana_hold_q;
-  obr_row_t           win_hold_q;
-  obr_row_t           ldr_hold_q;
 
   // Grant in priority order
   assign win_gnt = win.req && (win_waited_q || !ana.req);
@@ -92,24 +89,13 @@ module obm_repair_table
     end
   end
 
-  // Keep each user's row after the RAM output moves on
-  always_ff @(posedge clk_i) begin
-    if (ana_rvalid_q) begin
-      ana_hold_q <= ram_rdata;
-    end
-    if (win_rvalid_q) begin
-      win_hold_q <= ram_rdata;
-    end
-    if (ldr_rvalid_q) begin
-      ldr_hold_q <= ram_rdata;
-    end
-  end
-
+  // Share the RAM output. It is a user's row only in that user's rvalid cycle, because the
+  // next read by any user replaces it.
   assign ana.rvalid = ana_rvalid_q;
   assign win.rvalid = win_rvalid_q;
   assign ldr.rvalid = ldr_rvalid_q;
-  assign ana.rdata  = ana_rvalid_q ? ram_rdata : ana_hold_q;
-  assign win.rdata  = win_rvalid_q ? ram_rdata : win_hold_q;
-  assign ldr.rdata  = ldr_rvalid_q ? ram_rdata : ldr_hold_q;
+  assign ana.rdata  = ram_rdata;
+  assign win.rdata  = ram_rdata;
+  assign ldr.rdata  = ram_rdata;
 
 endmodule

@@ -71,6 +71,10 @@ module obm_repair_table_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) ldr_rvalid == ldr_read_q)
   else $error("obm_repair_table: loader rvalid out of step");
 
+  // Every user shares the RAM output, which is a user's row only in its own rvalid cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({ana_rvalid, win_rvalid, ldr_rvalid}))
+  else $error("obm_repair_table: read data valid for more than one user");
+
   // Exercise the arbitration
   cover property (@(posedge clk_i) disable iff (!rst_ni) ana_req && win_req && win_waited_q);
   cover property (@(posedge clk_i) disable iff (!rst_ni) ana_req && win_req && ldr_req);

@@ -11,7 +11,8 @@ interface obm_repair_tbl_if #(
   logic [AW-1:0] addr;
   obr_row_t      wdata;
 
-  // Grant in the request cycle, read data one cycle later
+  // Grant in the request cycle, read data with rvalid one cycle later. The data is valid in
+  // the rvalid cycle only and must be taken there.
   logic          gnt;
   logic          rvalid;
   obr_row_t      rdata;
