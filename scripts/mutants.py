@@ -131,7 +131,16 @@ def run_one(row, build, build_jobs):
     row, outcome = apply_and_test(row, build, build_jobs)
     with open(record, "w") as handle:
         handle.write(outcome + "\n")
+    prune(os.path.join(build, row["id"], "build"))
     return row, outcome
+
+
+def prune(folder):
+    """Delete a judged mutant's build output but its logs, since each copy takes 250 MB."""
+    for directory, _, names in os.walk(folder):
+        for name in names:
+            if not name.endswith(".log"):
+                os.remove(os.path.join(directory, name))
 
 
 def apply_and_test(row, build, build_jobs):
