@@ -1,6 +1,6 @@
 # Repair analyzer against its reference model and an exhaustive repair search
 
-REPAIR_ANA_FILES := -Idv/common -Idv/repair_ana -f rtl/obm_repair.f -f rtl/obm_ram_generic.f \
+REPAIR_ANA_FILES := -Idv/common -Idv/repair_ana -f rtl/obm_repair.f dv/common/obm_sram_1rw.sv \
                     -f rtl/obm_repair_chk.f rtl/obm_repair_lint.vlt dv/common/obm_tb_pkg.sv \
                     dv/repair_ana/obm_repair_ana_pkg.sv dv/repair_ana/obm_repair_ana_tb.sv
 

@@ -233,11 +233,62 @@ module obm_repair_e2e_tb
   function automatic void fail(string text);
     errors++;
     $display("[%0t] ERROR: %s", $time, text);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %s, stopped at %0t", text, $time));
   endfunction
 
   function automatic void note(string text);
     $display("[%0t] %s", $time, text);
   endfunction
+
+  // Stop at a fuse model timing error under +stop_on_error
+  always @(posedge clk) begin
+    if (u_fuse.errors != 0)
+      obm_tb_pkg::stop_at_error($sformatf(
+                                "TEST FAILED: fuse model timing error, stopped at %0t", $time));
+  end
+
+  // Check that fs_ready_o and irq_o hold still between clock edges. Both come from registered
+  // state, so neither may follow the stream or APB inputs that change at the falling edge.
+  always @(posedge clk) begin
+    logic ready_early;
+    logic irq_early;
+    logic rst_early;
+    #1;
+    ready_early = fs_ready;
+    irq_early = irq;
+    rst_early = rst_n;
+    #(2 * HALF_PERIOD - 2);
+    if (rst_early && rst_n && fs_ready !== ready_early)
+      fail($sformatf("fs_ready_o changed from %b to %b within a cycle", ready_early, fs_ready));
+    if (rst_early && rst_n && irq !== irq_early)
+      fail($sformatf("irq_o changed from %b to %b within a cycle", irq_early, irq));
+  end
+
+  // Log the CMD writes with the number of records the stream has taken up to and including
+  // the cycle of the write
+  typedef struct {
+    logic [31:0] data;
+    int unsigned taken;
+    bit          record_in_cycle;
+    bit [1:0]    kind;
+    int unsigned at_cycle;
+  } cmd_mark_t;
+
+  cmd_mark_t   cmd_marks[$];
+  int unsigned applied_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && apb_if.psel && apb_if.penable && apb_if.pready === 1'b1 && apb_if.pwrite &&
+        apb_if.paddr == 16'h0014 && apb_if.pstrb == 4'hF && apb_if.pprot[0]) begin
+      cmd_mark_t mark;
+      mark.data = apb_if.pwdata;
+      mark.taken = applied_total + u_engine.taken_log.size();
+      mark.record_in_cycle = fs_valid && fs_ready === 1'b1;
+      mark.kind = fs_kind;
+      mark.at_cycle = cycle;
+      cmd_marks.push_back(mark);
+    end
+  end
 
   `include "obm_repair_e2e_tests.svh"
 
@@ -269,6 +320,9 @@ module obm_repair_e2e_tb
       "stream": test_stream();
       "rate":   test_rate();
       "abort":  test_abort();
+      "cmd":    test_cmd();
+      "irq":    test_irq();
+      "clear":  test_clear();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

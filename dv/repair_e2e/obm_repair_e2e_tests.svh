@@ -187,9 +187,22 @@ task automatic block_reset();
   wait_boot("block reset");
 endtask
 
-// Apply the records the block took, in order
+// Apply the records the block took, in order. A CLEAR frees the slots after the records
+// taken up to and including the cycle of its write.
+function automatic void apply_commands();
+  while (cmd_marks.size() != 0 && cmd_marks[0].taken <= applied_total) begin
+    if (cmd_marks[0].data == 32'h4) pred.slots.delete();
+    void'(cmd_marks.pop_front());
+  end
+endfunction
+
 function automatic void consume();
-  while (u_engine.taken_log.size() != 0) pred.predict_record(u_engine.taken_log.pop_front());
+  apply_commands();
+  while (u_engine.taken_log.size() != 0) begin
+    pred.predict_record(u_engine.taken_log.pop_front());
+    applied_total++;
+    apply_commands();
+  end
 endfunction
 
 // Poll STATUS.SLOTS until the closing slots have written their results
@@ -239,11 +252,46 @@ task automatic check_held(input string what);
   apb.align();
 endtask
 
+// Poll STATUS until the loader is idle while watching the stream. fs_ready_o must stay low
+// up to the last STATUS read that still showed the operation, less one cycle of slack for the
+// register read.
+task automatic wait_idle_held(input string what, input int unsigned limit = 100_000);
+  logic [31:0] status;
+  int unsigned start = cycle;
+  int unsigned last_busy = cycle;
+  int first_ready = -1;
+  bit done = 1'b0;
+  fork
+    begin
+      while (!done) begin
+        @(negedge clk);
+        #(HALF_PERIOD - 1);
+        if (fs_ready !== 1'b0 && first_ready < 0) first_ready = int'(cycle);
+      end
+    end
+    begin
+      do begin
+        reg_read(REG_STATUS, status);
+        if (status[2:0] != OBR_LSTATE_IDLE) last_busy = cycle;
+      end while (status[2:0] != OBR_LSTATE_IDLE && cycle - start < limit);
+      done = 1'b1;
+    end
+  join
+  if (status[2:0] != OBR_LSTATE_IDLE)
+    fail($sformatf("%s did not end within %0d cycles", what, limit));
+  else note($sformatf("%s ended after %0d cycles", what, cycle - start));
+  if (first_ready >= 0 && first_ready + 2 < int'(last_busy))
+    fail($sformatf("%s: fs_ready_o high at cycle %0d, STATUS showed the operation at cycle %0d",
+                   what, first_ready, last_busy));
+  @(negedge clk);
+  apb.align();
+endtask
+
 task automatic chain_load(input string what);
   apb.write(REG_CMD, CMD_CHAIN_LOAD);
   check_held({what, " chain load"});
   pred.predict_chain_load();
-  wait_idle({what, " chain load"});
+  wait_idle_held({what, " chain load"});
 endtask
 
 task automatic program_fuses(input string what);
@@ -252,7 +300,7 @@ task automatic program_fuses(input string what);
   apb.write(REG_CMD, CMD_PROGRAM);
   check_held({what, " program"});
   pred.predict_program();
-  wait_idle({what, " program"}, 400_000);
+  wait_idle_held({what, " program"}, 400_000);
   reg_check(REG_STATUS, 32'h0, {what, ": STATUS.UNLOCKED after PROGRAM"}, 32'h10);
 endtask
 
@@ -752,4 +800,261 @@ task automatic test_rate();
   if (second != 0) u_engine.send(OBR_REC_END, second);
   u_engine.drain();
   stream_checks("rate");
+endtask
+
+// Write CMD and return the mark of its write cycle
+task automatic cmd_write(input logic [31:0] data, output cmd_mark_t mark);
+  int unsigned marks = cmd_marks.size();
+  apb.write(REG_CMD, data);
+  if (cmd_marks.size() == marks) begin
+    fail($sformatf("CMD write 0x%0h not seen on the bus", data));
+    mark = '{data: data, taken: 0, record_in_cycle: 1'b0, kind: 2'd0, at_cycle: cycle};
+  end else begin
+    mark = cmd_marks[$];
+  end
+endtask
+
+// Check fs_ready_o low in every cycle for a while
+task automatic expect_stream_held(input string what, input int unsigned cycles);
+  int unsigned high = 0;
+  repeat (cycles) begin
+    @(negedge clk);
+    #(HALF_PERIOD - 1);
+    if (fs_ready !== 1'b0) high++;
+  end
+  @(negedge clk);
+  apb.align();
+  if (high != 0) fail($sformatf("%s: fs_ready_o high in %0d of %0d cycles", what, high, cycles));
+endtask
+
+// Commands against the stream and against a running operation
+task automatic test_cmd();
+  int unsigned fails[E2E_MEMS];
+  cmd_mark_t mark;
+  logic [31:0] commands[3] = '{CMD_CHAIN_LOAD, CMD_PROGRAM, CMD_PROGRAM};
+  string names[3] = '{"CHAIN_LOAD", "locked PROGRAM", "unlocked PROGRAM"};
+  pred.predict_init(NUM_SLOTS);
+  pred.clear_stuck();
+  pred.add_stuck(0, REGION_MAIN, 0, 40, 3, 1'b1);
+  pred.add_stuck(3, REGION_MAIN, 0, 9, 70, 1'b0);
+  cold_boot();
+  clear_status();
+
+  // Refuse a command whose write cycle takes a dropped record
+  foreach (commands[c]) begin
+    note($sformatf("%s written in a cycle that takes a dropped record", names[c]));
+    for (int r = 0; r < 24; r++) u_engine.send(OBR_REC_BAD, r % E2E_MEMS);
+    fork
+      u_engine.drain();
+      begin
+        repeat (6) @(negedge clk);
+        apb.align();
+        if (c == 2) apb.write(REG_UNLOCK, OBR_UNLOCK_KEY);
+        cmd_write(commands[c], mark);
+      end
+    join
+    consume();
+    if (!mark.record_in_cycle) begin
+      fail($sformatf("%s: the stream took no record in the cycle of the write", names[c]));
+    end else begin
+      pred.exp_err[9] = 1'b1;
+      pred.exp_irq[OBR_IRQ_COMMAND] = 1'b1;
+    end
+    reg_check(REG_STATUS, 32'h0000_0009, {names[c], " with a record: STATUS"}, 32'h0000_001F);
+    stream_checks({names[c], " with a record"});
+  end
+
+  // Analysis, then a chain load that meets records and further commands
+  bist(8'b0000_1001, "analysis", fails);
+  expect_fails(fails, 8'b0000_1001, 8'b0000_1001, "analysis");
+  check_table("after the analysis");
+  clear_status();
+  note("commands and records during a chain load");
+  cmd_write(CMD_CHAIN_LOAD, mark);
+  pred.predict_chain_load();
+  u_engine.send(OBR_REC_FAIL, 1, 3, mask_t'(1));
+  u_engine.send(OBR_REC_BAD, 2);
+  cmd_write(CMD_CHAIN_LOAD, mark);
+  apb.write(REG_UNLOCK, OBR_UNLOCK_KEY);
+  cmd_write(CMD_PROGRAM, mark);
+  cmd_write(32'h4, mark);
+  pred.exp_err[8] = 1'b1;
+  pred.exp_irq[OBR_IRQ_COMMAND] = 1'b1;
+  reg_check(REG_STATUS, {27'd0, 1'b0, 1'b1, OBR_LSTATE_CHAIN_LOAD},
+            "STATUS while the chain load runs", 32'h0000_001F);
+  if (u_engine.taken_log.size() != 0)
+    fail($sformatf("%0d records taken while the chain load runs", u_engine.taken_log.size()));
+  wait_idle_held("chain load with commands");
+  u_engine.drain();
+  consume();
+  stream_checks("after the chain load with commands");
+
+  // PROGRAM with a chain load and CLEAR written while it runs
+  note("commands and records during a program");
+  clear_status();
+  apb.write(REG_UNLOCK, OBR_UNLOCK_KEY);
+  cmd_write(CMD_PROGRAM, mark);
+  pred.predict_program();
+  u_engine.send(OBR_REC_BEGIN, 5);
+  cmd_write(CMD_CHAIN_LOAD, mark);
+  cmd_write(32'h4, mark);
+  pred.exp_err[8] = 1'b1;
+  pred.exp_irq[OBR_IRQ_COMMAND] = 1'b1;
+  expect_stream_held("program", 40);
+  reg_check(REG_STATUS, {27'd0, 1'b0, 1'b1, OBR_LSTATE_PROGRAM}, "STATUS while the program runs",
+            32'h0000_001F);
+  wait_idle_held("program with commands", 400_000);
+  u_engine.send(OBR_REC_END, 5);
+  u_engine.drain();
+  check_fuses("after the program with commands");
+  stream_checks("after the program with commands");
+
+  // CLEAR with nothing open changes nothing
+  note("CLEAR with no slot open");
+  cmd_write(32'h4, mark);
+  repeat (4) @(negedge clk);
+  apb.align();
+  stream_checks("after an idle CLEAR");
+endtask
+
+// Interrupt output against IRQ_STATUS and IRQ_ENABLE
+task automatic irq_expect(input bit expected, input string what);
+  int unsigned wrong = 0;
+  @(negedge clk);
+  repeat (4) begin
+    if (irq !== expected) wrong++;
+    @(negedge clk);
+  end
+  apb.align();
+  if (wrong != 0) fail($sformatf("%s: irq_o not %0d in %0d of 4 cycles", what, expected, wrong));
+endtask
+
+task automatic test_irq();
+  int unsigned fails[E2E_MEMS];
+  cmd_mark_t mark;
+  pred.predict_init(NUM_SLOTS);
+  pred.clear_stuck();
+  pred.add_stuck(4, REGION_MAIN, 0, 3, 1, 1'b1);
+  pred.add_stuck(4, REGION_MAIN, 0, 77, 7, 1'b0);
+  pred.add_stuck(4, REGION_MAIN, 0, 150, 13, 1'b1);
+  cold_boot();
+  clear_status();
+  irq_expect(1'b0, "after the boot, status clear");
+  apb.write(REG_IRQ_ENABLE, 32'h3F);
+  irq_expect(1'b0, "every cause enabled, none set");
+
+  // STREAM, masked and then enabled
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+  u_engine.send(OBR_REC_BAD, 1);
+  u_engine.drain();
+  consume();
+  irq_expect(1'b0, "STREAM set, no cause enabled");
+  reg_check(REG_IRQ_STATUS, 32'(pred.exp_irq), "IRQ_STATUS after a dropped record");
+  apb.write(REG_IRQ_ENABLE, 32'h10);
+  irq_expect(1'b1, "STREAM set and enabled");
+  apb.write(REG_IRQ_ENABLE, 32'h2F);
+  irq_expect(1'b0, "STREAM set, the other causes enabled");
+  apb.write(REG_IRQ_ENABLE, 32'h10);
+  irq_expect(1'b1, "STREAM enabled again");
+  apb.write(REG_IRQ_STATUS, 32'h10);
+  pred.exp_irq[OBR_IRQ_STREAM] = 1'b0;
+  irq_expect(1'b0, "STREAM cleared");
+
+  // UNREPAIRABLE from an analysis
+  apb.write(REG_IRQ_ENABLE, 32'h2);
+  bist(8'b0001_0000, "unrepairable analysis", fails);
+  if (pred.exp_row[4].state != OBR_STATE_UNREPAIRABLE) fail("memory 4 not predicted unrepairable");
+  irq_expect(1'b1, "UNREPAIRABLE set and enabled");
+  check_counters("after the unrepairable analysis");
+  apb.write(REG_IRQ_STATUS, 32'h2);
+  pred.exp_irq[OBR_IRQ_UNREPAIRABLE] = 1'b0;
+  irq_expect(1'b0, "UNREPAIRABLE cleared");
+
+  // STREAM with only UNREPAIRABLE enabled
+  u_engine.send(OBR_REC_END, 6);
+  u_engine.drain();
+  consume();
+  irq_expect(1'b0, "STREAM set, UNREPAIRABLE enabled");
+
+  // COMMAND from a refused command, DONE from a chain load
+  apb.write(REG_IRQ_ENABLE, 32'h20);
+  cmd_write(32'h3, mark);
+  pred.exp_err[12] = 1'b1;
+  pred.exp_irq[OBR_IRQ_COMMAND] = 1'b1;
+  irq_expect(1'b1, "COMMAND set and enabled");
+  apb.write(REG_IRQ_STATUS, 32'h20);
+  pred.exp_irq[OBR_IRQ_COMMAND] = 1'b0;
+  irq_expect(1'b0, "COMMAND cleared");
+  apb.write(REG_IRQ_ENABLE, 32'h1);
+  chain_load("irq");
+  irq_expect(1'b1, "DONE set and enabled");
+  check_counters("after the chain load");
+  clear_status();
+  irq_expect(1'b0, "every cause cleared");
+  check_table("at the end");
+endtask
+
+// Records of a few memories, each in order, merged at random
+function automatic void random_merge(int unsigned count);
+  record_t lists[$][$];
+  int unsigned mems[$];
+  for (int n = 0; n < count; n++) begin
+    record_t list[$];
+    int unsigned mem;
+    bit used;
+    do begin
+      mem  = $urandom_range(E2E_MEMS - 1);
+      used = 1'b0;
+      foreach (mems[i]) if (mems[i] == mem) used = 1'b1;
+    end while (used);
+    mems.push_back(mem);
+    list.push_back(u_engine.make_record(OBR_REC_BEGIN, mem));
+    repeat ($urandom_range(4)) begin
+      list.push_back(u_engine.make_record(
+                     OBR_REC_FAIL, mem, $urandom_range(E2E_GEOM[mem].depth - 1), random_mask(
+                     mem, $urandom_range(2))));
+    end
+    list.push_back(u_engine.make_record(OBR_REC_END, mem));
+    lists.push_back(list);
+  end
+
+  // Delay one BEGIN by a few cycles, so that a CLEAR written early can meet it
+  lists[0][0].gap = $urandom_range(5);
+  while (lists.size() != 0) begin
+    int unsigned pick = $urandom_range(lists.size() - 1);
+    u_engine.direct_queue.push_back(lists[pick].pop_front());
+    if (lists[pick].size() == 0) lists.delete(pick);
+  end
+endfunction
+
+// CLEAR written at random points of a stream of interleaved analyses
+task automatic test_clear();
+  cmd_mark_t mark;
+  int unsigned met[4] = '{0, 0, 0, 0};
+  int unsigned rounds = 60;
+  pred.predict_init(NUM_SLOTS);
+  pred.clear_stuck();
+  cold_boot();
+  clear_status();
+  for (int round = 0; round < rounds; round++) begin
+    random_merge(NUM_SLOTS > 1 ? 1 + $urandom_range(2) : 1);
+    fork
+      u_engine.drain();
+      begin
+        repeat ($urandom_range(14)) @(negedge clk);
+        apb.align();
+        cmd_write(32'h4, mark);
+      end
+    join
+    if (mark.record_in_cycle) met[mark.kind]++;
+    stream_checks($sformatf("CLEAR round %0d", round));
+    if (round % 10 == 9) clear_status();
+  end
+  note($sformatf("CLEAR met BEGIN %0d, FAIL %0d, END %0d times in %0d rounds", met[0], met[1],
+                 met[2], rounds));
+  if (met[0] == 0 || met[1] == 0 || met[2] == 0)
+    fail("CLEAR did not meet each kind of record in its write cycle");
+  for (int k = 0; k < mem_count; k++) u_engine.send(OBR_REC_END, k);
+  u_engine.drain();
+  stream_checks("after the last CLEAR");
 endtask
