@@ -24,9 +24,8 @@ the block does at its ports and registers is given in
                  fuse macro             +------------- chain_si_i -------------+
 
 Every flop runs on ``clk_i`` with a synchronous active-low reset on the control
-state. Datapath registers that a valid flag qualifies (records, rows, hold
-registers) are not reset. The segments sit outside the block on the memories'
-own resets.
+state. Datapath registers that a valid flag qualifies (records and rows) are not
+reset. The segments sit outside the block on the memories' own resets.
 
 Units
 -----
@@ -38,7 +37,7 @@ obm_repair_analyzer       one          fail records, slots, result rows
 obm_repair_sub_ana        6            one step of one letter order
 obm_repair_mask_group     per 16 bits  first five set bits of a mask group, count
 obm_repair_mask_merge     one          first five failing IOs of the whole mask
-obm_repair_table          one          port arbiter, table RAM, read-data hold
+obm_repair_table          one          port arbiter, table RAM
 obm_fuse_ctrl             one          macro pin sequencing, program and verify
 obm_repair_secded_*       one each     check bits, syndrome and correction
 obm_repair_loader         one          boot, chain load, program, command checks
@@ -52,7 +51,7 @@ obm_repair_segment        per memory   shift and active stages beside the memory
 Interface   Between                    Transfer
 ==========  =========================  ====================================================
 tbl_if      analyzer, register file    request held until its grant in the same cycle, read
-            and loader to the table    data one cycle after the grant
+            and loader to the table    data valid with ``rvalid`` one cycle after the grant
 fuse_if     loader to fuse controller  one read or program, held until a one-cycle done
 chain_if    loader to chain unit       capture, shift or update, held until a one-cycle ack
 ctl_if      every unit                 commands, timing, state, hold, busy, errors, events
@@ -195,12 +194,12 @@ from two banks of three 64x25 macros. The grants are:
 window read waits one cycle at most and the analyzer can never lock it out. The
 loader is last because its long operations run only while the stream is held.
 
-Each user has its own ``rvalid`` one cycle after a granted read and its own
-71-bit hold register, loaded from the RAM output in the ``rvalid`` cycle. A
-user's ``rdata`` is the RAM output in that cycle and the hold register after it,
-so another user's read cannot change it. Every current user takes its row in
-the ``rvalid`` cycle, so the three hold registers (213 flops) only protect a
-future user that reads later.
+Each user has its own ``rvalid`` one cycle after a granted read. All three
+``rdata`` are the RAM output itself, with no hold register, so a user's row is
+valid only in its ``rvalid`` cycle and must be taken there. The next read by
+any user replaces it. The analyzer loads its slot, the register file its read
+data register and the loader its request register or image buffer in that
+cycle. A new user that needs the row later must register it itself.
 
 obm_fuse_ctrl
 -------------
@@ -309,20 +308,54 @@ the same spare at the next word. Commands are judged in their strobe cycle, and
 obm_repair_chain
 ----------------
 
-The chain unit runs ST_IDLE, which sets ``chain_so_o`` for a shift, ST_SETUP,
-which raises the strobe once ``since_q`` allows it, ST_STROBE, which samples
-``chain_si_i`` at the edge that ends the strobe, and ST_ACK, which acknowledges
-and ignores the request still up in that cycle. Every strobe restarts
-``since_q``, so any two strobes are at least CHAIN_DIV cycles apart and a shift
-takes max(4, CHAIN_DIV) cycles. ``chain_so_o`` changes at least two cycles
-before the edge that ends its strobe.
+The chain unit takes an operation into its pending register while that register
+is free and raises the strobe once ``since_q`` allows it. A shift sets
+``chain_so_o`` in the cycle it is taken. The pending register is freed as the
+strobe rises, so the next request is taken no earlier than the strobe cycle and
+its bit changes ``chain_so_o`` at the edge that ends the shift before. Above
+CHAIN_DIV 1 the bit is therefore set at least two cycles before the edge that
+ends its own strobe. ``chain_si_i`` is sampled at that edge, and the
+acknowledge with the sampled bit follows one cycle later. The strobe flops are
+gated with ``rst_ni`` on their way out, so the strobes are low from power-up
+on. A segment leaves its own reset before the block does and would otherwise
+take a random update.
+
+Every strobe restarts ``since_q``, so any two strobes are at least CHAIN_DIV
+cycles apart. A request that is waiting when a shift strobe is high is strobed
+exactly CHAIN_DIV cycles later. At CHAIN_DIV 1 the pending register is bypassed
+and a request is strobed in the cycle after it is taken, because the next bit
+cannot change before the edge that ends the current shift. ``chain_so_o`` is
+then set one cycle before the edge that ends its strobe.
+
+A request taken in cycle t is strobed in cycle t + 1 at CHAIN_DIV 1 and in
+cycle t + 2 or later above it, and is acknowledged in the cycle after its
+strobe.
+
+The loader issues the next shift as soon as the chain takes the last one, so
+its request is waiting at every strobe, and a pass runs at one shift every
+CHAIN_DIV cycles. Up to three shifts lie between issue and acknowledge at
+CHAIN_DIV 1. The loader counts issues and acknowledges separately, allows at
+most four shifts in flight, and ends a pass at its last acknowledge.
+``obm_repair_loader_image`` keeps the walker position of each shift in a
+four-entry queue, from which the first pass of a boot collects the bits it
+captures.
+
+A shift is held only in three cases. In the first pass of a boot, the shift
+that ends a segment waits while the row of the segment before has not yet been
+pushed or the table port is taken, so that a row is never overwritten in the
+request register. In the second pass, a shift waits for the row of its segment.
+At CHAIN_DIV 1, a step out of a one-bit segment waits for one cycle after the
+walker enters it, because the walker looks up the next segment's layout a cycle
+ahead. With segments of four bits or more and the table port free, no shift is
+held.
 
 The pacing exists so that every hop of the chain, from one segment to the next
 and from the last segment back to ``chain_si_i``, can be a multicycle path of
 CHAIN_DIV cycles. The segments sit beside their memories across the die, and
 these wires do not have to close in one cycle. A capture changes every shift
 stage at once, so strobes of every kind are paced, not only shifts. The early
-``chain_so_o`` gives the hop to segment 0 two cycles at any CHAIN_DIV.
+``chain_so_o`` gives the hop to segment 0 two cycles at CHAIN_DIV 2 and above,
+and one cycle at CHAIN_DIV 1.
 
 A segment holds a shift stage and an active stage of LEN bits each. Bit 0 of
 the active stage is the loaded flag, which an update sets, and the spare

@@ -162,13 +162,26 @@ The repair chain
 
 The chain runs from ``chain_so_o`` through segment 0, 1 and on to segment
 ``NUM_MEMS-1``, whose ``chain_so_o`` returns to ``chain_si_i``. Each strobe is
-high for one cycle. A shift takes place at the rising edge at the end of its
-strobe cycle. At that edge every segment samples its ``chain_si_i``, and the
-block samples ``chain_si_i`` as the bit shifted out. Any two strobes, of any
-kind, are at least ``CHAIN_DIV`` cycles apart, so every path from one segment
-to the next, and from the last segment to ``chain_si_i``, can be constrained as
-a multicycle path of ``CHAIN_DIV`` cycles. ``chain_so_o`` is set at least two
-cycles before the edge that ends its shift strobe.
+high for one cycle, and every strobe is low in every cycle in which ``rst_ni``
+is low, from power-up on, before any clock edge. A shift takes place at the
+rising edge at the end of its strobe cycle. At that edge every segment samples
+its ``chain_si_i``, and the block samples ``chain_si_i`` as the bit shifted
+out. Any two strobes, of any kind, are at least ``CHAIN_DIV`` cycles apart, so
+every path from one segment to the next, and from the last segment to
+``chain_si_i``, can be constrained as a multicycle path of ``CHAIN_DIV``
+cycles. Within a pass each shift comes exactly ``CHAIN_DIV`` cycles after the
+one before. A shift comes later only while a table-window read holds the table
+port, or next to a segment of fewer than four bits. At ``CHAIN_DIV`` 1 the
+shifts of a pass fall in consecutive cycles, and ``chain_shift_o`` stays high
+through them.
+
+``chain_so_o`` is set at least two cycles before the edge that ends its shift
+strobe. At ``CHAIN_DIV`` 2 it is set at the edge that ends the shift before,
+which is exactly two cycles ahead. At ``CHAIN_DIV`` 1 the rule cannot hold,
+because the bit must not change before the edge that ends the shift before.
+There ``chain_so_o`` is set one cycle before the edge that ends its strobe, and
+it changes only in a cycle in which ``chain_shift_o`` is high. The path from
+``chain_so_o`` to segment 0 is then a single-cycle path.
 
 The bits shifted out of the chain come from segment ``NUM_MEMS-1`` first, each
 segment from ``S[0]`` upward. The bits shifted in arrive in the same order, so

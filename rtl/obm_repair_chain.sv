@@ -18,26 +18,33 @@ module obm_repair_chain
   localparam int unsigned SINCE_W = obr_log2(CHAIN_DIV + 1);
   localparam logic [SINCE_W-1:0] SINCE_MAX = SINCE_W'(CHAIN_DIV);
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_SETUP,
-    ST_STROBE,
-    ST_ACK
-  } state_e;
+  // At CHAIN_DIV 1 a request goes straight to its strobe, because the next data bit cannot be
+  // set until the edge that ends the current shift
+  localparam bit DIRECT = (CHAIN_DIV == 1);
 
-  state_e               state_q;
-  logic                 so_q;
-  logic                 shift_q;
-  logic                 capture_q;
-  logic                 update_q;
-  logic                 ack_q;
-  logic                 bit_out_q;
-  logic   [SINCE_W-1:0] since_q;
-  logic                 pace_ok;
+  logic                        pend_q;
+  obr_chain_op_e               pend_op_q;
+  logic                        so_q;
+  logic                        shift_q;
+  logic                        capture_q;
+  logic                        update_q;
+  logic                        ack_q;
+  logic                        bit_out_q;
+  logic          [SINCE_W-1:0] since_q;
+  logic                        pace_ok;
+  logic                        take;
+  logic                        fire;
+  obr_chain_op_e               fire_op;
 
   // A strobe raised next cycle lands at least CHAIN_DIV cycles after the last one of any kind,
   // so a capture or update feeds the next shift across the same multicycle hop as a shift
   assign pace_ok = (32'(since_q) + 1 >= CHAIN_DIV);
+
+  // Take a request while the pending register is free. The data bit goes out at once, and the
+  // pending register frees only as the strobe rises, so the bit leads its strobe by a cycle.
+  assign take    = op.req && (DIRECT || !pend_q);
+  assign fire    = DIRECT ? take : pend_q && pace_ok;
+  assign fire_op = DIRECT ? op.op : pend_op_q;
 
   // Count cycles since the last strobe
   always_ff @(posedge clk_i) begin
@@ -50,10 +57,10 @@ module obm_repair_chain
     end
   end
 
-  // Sequence one operation
+  // Hold the operation taken, then strobe it
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= ST_IDLE;
+      pend_q    <= 1'b0;
       so_q      <= 1'b0;
       shift_q   <= 1'b0;
       capture_q <= 1'b0;
@@ -61,49 +68,41 @@ module obm_repair_chain
       ack_q     <= 1'b0;
       bit_out_q <= 1'b0;
     end else begin
-      ack_q <= 1'b0;
-      unique case (state_q)
-        ST_IDLE: begin
-          if (op.req) begin
-            if (op.op == OBR_CHAIN_SHIFT) begin
-              so_q <= op.bit_in;
-            end
-            state_q <= ST_SETUP;
-          end
-        end
+      if (take && op.op == OBR_CHAIN_SHIFT) begin
+        so_q <= op.bit_in;
+      end
+      if (take && !DIRECT) begin
+        pend_q <= 1'b1;
+      end else if (fire) begin
+        pend_q <= 1'b0;
+      end
+      shift_q <= fire && fire_op == OBR_CHAIN_SHIFT;
+      capture_q <= fire && fire_op == OBR_CHAIN_CAPTURE;
+      update_q <= fire && fire_op == OBR_CHAIN_UPDATE;
 
-        // Hold the data bit for a cycle ahead of the strobe, and pace every strobe
-        ST_SETUP: begin
-          if (pace_ok) begin
-            shift_q   <= op.op == OBR_CHAIN_SHIFT;
-            capture_q <= op.op == OBR_CHAIN_CAPTURE;
-            update_q  <= op.op == OBR_CHAIN_UPDATE;
-            state_q   <= ST_STROBE;
-          end
-        end
-
-        ST_STROBE: begin
-          shift_q   <= 1'b0;
-          capture_q <= 1'b0;
-          update_q  <= 1'b0;
-          bit_out_q <= chain_si_i;
-          ack_q     <= 1'b1;
-          state_q   <= ST_ACK;
-        end
-
-        // The request of the acknowledged operation is still up in this cycle
-        default: begin
-          state_q <= ST_IDLE;
-        end
-      endcase
+      // Sample the bit shifted out at the edge that ends the strobe
+      ack_q <= shift_q || capture_q || update_q;
+      if (shift_q) begin
+        bit_out_q <= chain_si_i;
+      end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      pend_op_q <= op.op;
+    end
+  end
+
+  assign op.gnt          = take;
   assign op.ack          = ack_q;
   assign op.bit_out      = bit_out_q;
   assign chain_so_o      = so_q;
-  assign chain_shift_o   = shift_q;
-  assign chain_capture_o = capture_q;
-  assign chain_update_o  = update_q;
+
+  // Hold the strobes low in reset from power-up on. A segment leaves its own reset before the
+  // block does, and a strobe flop that powers up high would otherwise update it.
+  assign chain_shift_o   = shift_q && rst_ni;
+  assign chain_capture_o = capture_q && rst_ni;
+  assign chain_update_o  = update_q && rst_ni;
 
 endmodule

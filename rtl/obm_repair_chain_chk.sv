@@ -9,6 +9,7 @@ module obm_repair_chain_chk
     input logic          rst_ni,
     input logic          req,
     input obr_chain_op_e op,
+    input logic          gnt,
     input logic          ack,
     input logic          chain_so_o,
     input logic          chain_shift_o,
@@ -17,12 +18,15 @@ module obm_repair_chain_chk
 );
 
   logic [31:0] since_q;
+  logic        strobe;
+
+  assign strobe = chain_shift_o || chain_capture_o || chain_update_o;
 
   // Count cycles since the last strobe of any kind
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       since_q <= 32'(CHAIN_DIV);
-    end else if (chain_shift_o || chain_capture_o || chain_update_o) begin
+    end else if (strobe) begin
       since_q <= 32'd1;
     end else if (since_q < 32'(CHAIN_DIV)) begin
       since_q <= since_q + 32'd1;
@@ -33,26 +37,33 @@ module obm_repair_chain_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {chain_shift_o, chain_capture_o, chain_update_o}
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe |-> since_q >= CHAIN_DIV);
+
+  // Shift at the full rate while the next shift is waiting
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_shift_o || chain_capture_o || chain_update_o |-> since_q >= CHAIN_DIV);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_shift_o |=> !chain_shift_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_capture_o |=> !chain_capture_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_update_o |=> !chain_update_o);
+      chain_shift_o && req && op == OBR_CHAIN_SHIFT |-> ##CHAIN_DIV chain_shift_o);
 
-  // Data bit set two cycles ahead of the edge that ends its strobe
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_shift_o |-> $stable(chain_so_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(chain_so_o) |-> !chain_shift_o);
+  // Set the data bit two cycles ahead of the edge that ends its strobe. A strobe in every cycle
+  // leaves one cycle, and the bit then changes only with its own strobe.
+  if (CHAIN_DIV >= 2) begin : g_setup
+    assert property (@(posedge clk_i) disable iff (!rst_ni) strobe |=> !strobe);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) chain_shift_o |-> $stable(chain_so_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+        chain_so_o
+    ) |-> !chain_shift_o);
+  end else begin : g_direct
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(chain_so_o) |-> chain_shift_o);
+  end
 
-  // One acknowledge per strobe, one cycle long
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack |=> !ack);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_shift_o || chain_capture_o || chain_update_o |=> ack);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack |-> req);
+  // One acknowledge per strobe, one cycle after it, and a grant only to a request
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe |=> ack);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack |-> $past(strobe));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt |-> req);
 
-  // Exercise back-to-back shifts and an update
+  // Exercise back-to-back shifts, an update and a request taken as it is raised
   cover property (@(posedge clk_i) disable iff (!rst_ni) chain_shift_o && since_q == CHAIN_DIV);
   cover property (@(posedge clk_i) disable iff (!rst_ni) chain_update_o);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) req && op == OBR_CHAIN_SHIFT && ack);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req && op == OBR_CHAIN_SHIFT && gnt);
 
 endmodule
 
@@ -63,6 +74,7 @@ bind obm_repair_chain obm_repair_chain_chk #(
     .rst_ni         (rst_ni),
     .req            (op.req),
     .op             (op.op),
+    .gnt            (op.gnt),
     .ack            (op.ack),
     .chain_so_o     (chain_so_o),
     .chain_shift_o  (chain_shift_o),

@@ -3,12 +3,13 @@
 interface obm_repair_chain_if;
   import obm_repair_pkg::*;
 
-  // Operation, held until acknowledged
+  // Operation, held until taken
   logic          req;
   obr_chain_op_e op;
   logic          bit_in;
+  logic          gnt;
 
-  // One-cycle acknowledge, with the bit shifted out for a shift
+  // One-cycle acknowledge after the strobe, with the bit shifted out for a shift
   logic          ack;
   logic          bit_out;
 
@@ -16,6 +17,7 @@ interface obm_repair_chain_if;
       output req,
       output op,
       output bit_in,
+      input gnt,
       input ack,
       input bit_out
   );
@@ -24,6 +26,7 @@ interface obm_repair_chain_if;
       input req,
       input op,
       input bit_in,
+      output gnt,
       output ack,
       output bit_out
   );

@@ -23,16 +23,17 @@ module obm_repair_loader
   localparam int unsigned PASS_LEN = CHAIN_LEN + OBR_MARKER_W;
   localparam int unsigned CNT_W = obr_log2(PASS_LEN + 1);
   localparam int unsigned INFO_ROWS = 1 << TAW;
-  localparam int unsigned NUM_SPARES = 2 * OBR_MAX_SPARES;
+  localparam int unsigned NUM_SPARES = OBR_NUM_SPARES;
   localparam logic [TAW-1:0] LAST_MEM = TAW'(NUM_MEMS - 1);
   localparam logic [FAW-1:0] LAST_WORD = FAW'(FUSE_WORDS - 1);
   localparam logic [FAW:0] ALL_WORDS = (FAW + 1)'(FUSE_WORDS);
   localparam logic [CNT_W-1:0] DATA_BITS = CNT_W'(CHAIN_LEN);
   localparam logic [CNT_W-1:0] PASS_BITS = CNT_W'(PASS_LEN);
   localparam logic [CNT_W-1:0] MARKER_BITS = CNT_W'(OBR_MARKER_W);
+  localparam logic [CNT_W-1:0] LAST_OUT = CNT_W'(PASS_LEN - 1);
 
-  // Spares of a row in walk order: row 0, row 1, IO 0, IO 1
-  typedef obr_spare_t [NUM_SPARES-1:0] spares_t;
+  // Shifts in flight between issue and acknowledge, three at CHAIN_DIV 1
+  localparam int unsigned FLIGHT = 4;
 
   // Per-memory spares and the limits of a fuse record
   typedef struct packed {
@@ -46,12 +47,7 @@ module obm_repair_loader
   function automatic info_table_t build_info(obr_geom_table_t geom);
     info_table_t table_out = '0;
     for (int unsigned mem = 0; mem < NUM_MEMS; mem++) begin
-      table_out[mem].present = {
-        geom[mem].spare_ios >= 2,
-        geom[mem].spare_ios >= 1,
-        geom[mem].spare_rows >= 2,
-        geom[mem].spare_rows >= 1
-      };
+      table_out[mem].present = obr_spares_present(geom[mem]);
       table_out[mem].rows = (OBR_ADDR_W + 1)'(obr_rows(geom[mem]));
       table_out[mem].width = OBR_IO_W'(geom[mem].width);
     end
@@ -60,19 +56,11 @@ module obm_repair_loader
 
   localparam info_table_t MEM_INFO = build_info(GEOM);
 
-  function automatic obr_row_t spares_row(obr_state_e state, spares_t spares);
+  function automatic obr_row_t spares_row(obr_state_e state, obr_spares_t spares);
     obr_row_t row;
     row.state = state;
     {row.io, row.row} = spares;
     return row;
-  endfunction
-
-  function automatic logic [1:0] lowest_spare(logic [NUM_SPARES-1:0] mask);
-    logic [1:0] index = '0;
-    for (int spare = NUM_SPARES - 1; spare >= 0; spare--) begin
-      if (mask[spare]) index = 2'(spare);
-    end
-    return index;
   endfunction
 
   typedef enum logic [3:0] {
@@ -148,7 +136,7 @@ module obm_repair_loader
 
   // Chain passes
   logic              [       CNT_W-1:0] ps_idx_q;
-  logic                                 ps_due_q;
+  logic              [       CNT_W-1:0] ps_out_q;
   logic              [OBR_MARKER_W-2:0] ps_tail_q;
   logic                                 ps_err_q;
   logic                                 ps_pass2;
@@ -162,14 +150,17 @@ module obm_repair_loader
   logic                                 ps_ok;
   logic              [OBR_MARKER_W-1:0] ps_tail_d;
   logic                                 ps_err_d;
-  logic                                 fl_data_q;
+  logic                                 ps_room;
+  logic                                 ps_data_out;
 
   // Chain image
   logic                                 img_restart;
   logic                                 img_advance;
   logic                                 img_fetch_en;
   logic                                 img_seg_last;
-  spares_t                              rd_spares;
+  logic                                 img_step_ready;
+  logic                                 img_end_busy;
+  obr_spares_t                          rd_spares;
   logic                                 img_bit_ready;
   logic                                 img_bit;
   logic                                 img_fetch_req;
@@ -212,9 +203,9 @@ module obm_repair_loader
   logic              [             1:0] pg_sel_q;
   logic              [  NUM_SPARES-1:0] pg_cand;
   logic              [             1:0] pg_pick;
-  spares_t                              pg_row_spares;
+  obr_spares_t                          pg_row_spares;
   logic              [  NUM_SPARES-1:0] pg_present;
-  spares_t                              pg_spares;
+  obr_spares_t                          pg_spares;
 
   // Commands
   logic                                 cmd_any;
@@ -237,18 +228,21 @@ module obm_repair_loader
   assign ps_pass2 = (step_q == STEP_PASS2);
   assign ps_more = (ps_idx_q != PASS_BITS);
   assign ps_walk = ps_pass2 ? (ps_idx_q >= MARKER_BITS) : (ps_idx_q < DATA_BITS);
+  assign ps_room = (ps_idx_q - ps_out_q) < CNT_W'(FLIGHT);
 
+  // Hold a walked bit until the walker can step and, in the second pass, its row is read. The last
+  // bit of a segment in a boot's first pass writes its row at the acknowledge, so it also waits
+  // for a free port and for the row of the segment before.
   always_comb begin
+    ps_gate = !ps_walk || img_step_ready;
     if (ps_pass2) begin
-      ps_gate = !ps_walk || img_bit_ready;
-    end else begin
-      // A segment that ends with this bit needs the port free when its row is written
-      ps_gate = !(op_q == OBR_LSTATE_BOOT && ps_walk && img_seg_last &&
-                  ((tb_req_q && !tbl.gnt) || img_push));
+      ps_gate = ps_gate && (!ps_walk || img_bit_ready);
+    end else if (op_q == OBR_LSTATE_BOOT && ps_walk && img_seg_last) begin
+      ps_gate = ps_gate && !(tb_req_q && !tbl.gnt) && !img_end_busy;
     end
   end
 
-  assign ps_issue = ps_active && ps_more && (ps_due_q || chain.ack) && ps_gate;
+  assign ps_issue = ps_active && ps_more && (!ch_req_q || chain.gnt) && ps_room && ps_gate;
 
   always_comb begin
     if (ps_idx_q < MARKER_BITS) begin
@@ -259,9 +253,10 @@ module obm_repair_loader
   end
 
   // Check the bits shifted out
+  assign ps_data_out = (ps_out_q < DATA_BITS);
   assign ps_tail_d = {chain.bit_out, ps_tail_q};
-  assign ps_err_d = ps_err_q || (ps_pass2 && fl_data_q && chain.bit_out);
-  assign ps_end = ps_active && chain.ack && !ps_more;
+  assign ps_err_d = ps_err_q || (ps_pass2 && ps_data_out && chain.bit_out);
+  assign ps_end = ps_active && chain.ack && (ps_out_q == LAST_OUT);
   assign ps_ok = (ps_tail_d == OBR_MARKER) && !ps_err_d;
 
   // Walk the chain image
@@ -269,19 +264,22 @@ module obm_repair_loader
       (step_q == STEP_PASS1 && ps_end);
   assign img_advance = ps_issue && ps_walk;
   assign img_fetch_en = (step_q == STEP_PASS2);
-  assign rd_spares = spares_t'({tbl.rdata.io, tbl.rdata.row});
+  assign rd_spares = obr_spares_t'({tbl.rdata.io, tbl.rdata.row});
   assign img_fetch_take = img_fetch_req && !tb_req_q;
-  assign img_capture = (step_q == STEP_PASS1) && (op_q == OBR_LSTATE_BOOT) && chain.ack && fl_data_q;
+  assign img_capture = (step_q == STEP_PASS1) && (op_q == OBR_LSTATE_BOOT) && chain.ack && ps_data_out;
 
   obm_repair_loader_image #(
       .NUM_MEMS(NUM_MEMS),
-      .GEOM    (GEOM)
+      .GEOM    (GEOM),
+      .FLIGHT  (FLIGHT)
   ) u_image (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .restart_i   (img_restart),
       .advance_i   (img_advance),
       .seg_last_o  (img_seg_last),
+      .step_ready_o(img_step_ready),
+      .end_busy_o  (img_end_busy),
       .bit_ready_o (img_bit_ready),
       .bit_o       (img_bit),
       .fetch_en_i  (img_fetch_en),
@@ -314,7 +312,7 @@ module obm_repair_loader
   end
 
   always_comb begin
-    spares_t spares;
+    obr_spares_t spares;
     spares = rd_spares;
     if (spares[mg_spare].in_mem) begin
       spares[mg_spare].fused = (spares[mg_spare].addr == mg_rec_q.addr);
@@ -335,10 +333,10 @@ module obm_repair_loader
 
   // Row after the final walk
   always_comb begin
-    spares_t    spares;
-    obr_state_e state;
-    logic       any_en;
-    logic       pending;
+    obr_spares_t spares;
+    obr_state_e  state;
+    logic        any_en;
+    logic        pending;
     spares  = rd_spares;
     state   = tbl.rdata.state;
     any_en  = 1'b0;
@@ -378,13 +376,13 @@ module obm_repair_loader
     end
   end
 
-  assign pg_pick = lowest_spare(pg_todo_q);
-  assign pg_row_spares = spares_t'({pg_row_q.io, pg_row_q.row});
+  assign pg_pick = obr_lowest_spare(pg_todo_q);
+  assign pg_row_spares = obr_spares_t'({pg_row_q.io, pg_row_q.row});
 
   // Load the table request of the active step
   assign tb_free = !tb_req_q || tbl.gnt;
   always_comb begin
-    spares_t spares;
+    obr_spares_t spares;
     spares                 = pg_row_spares;
     spares[pg_sel_q].fused = 1'b1;
     tb_load                = 1'b0;
@@ -451,15 +449,6 @@ module obm_repair_loader
       tb_we_q    <= tb_load_we;
       tb_addr_q  <= tb_load_addr;
       tb_wdata_q <= tb_load_wdata;
-    end
-  end
-
-  // Remember whether the bit in flight is chain data
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fl_data_q <= 1'b0;
-    end else if (ps_issue) begin
-      fl_data_q <= (ps_idx_q < DATA_BITS);
     end
   end
 
@@ -533,7 +522,7 @@ module obm_repair_loader
       fu_word_q         <= '0;
       fz_more_q         <= 1'b0;
       ps_idx_q          <= '0;
-      ps_due_q          <= 1'b0;
+      ps_out_q          <= '0;
       ps_tail_q         <= '0;
       ps_err_q          <= 1'b0;
       cl_mem_q          <= '0;
@@ -572,12 +561,11 @@ module obm_repair_loader
         ch_op_q  <= OBR_CHAIN_SHIFT;
         ch_bit_q <= ps_bit;
         ps_idx_q <= ps_idx_q + 1'b1;
-        ps_due_q <= 1'b0;
-      end else if (chain.ack) begin
+      end else if (chain.gnt) begin
         ch_req_q <= 1'b0;
-        ps_due_q <= ps_active && ps_more;
       end
       if (ps_active && chain.ack) begin
+        ps_out_q  <= ps_out_q + 1'b1;
         ps_tail_q <= ps_tail_d[OBR_MARKER_W-1:1];
         ps_err_q  <= ps_err_d;
       end
@@ -593,7 +581,7 @@ module obm_repair_loader
           if (chain.ack) begin
             step_q   <= STEP_PASS1;
             ps_idx_q <= '0;
-            ps_due_q <= 1'b1;
+            ps_out_q <= '0;
             ps_err_q <= 1'b0;
           end
         end
@@ -612,7 +600,7 @@ module obm_repair_loader
             end else if (ps_ok) begin
               step_q   <= STEP_PASS2;
               ps_idx_q <= '0;
-              ps_due_q <= 1'b1;
+              ps_out_q <= '0;
               ps_err_q <= 1'b0;
             end else begin
               step_q     <= STEP_IDLE;
@@ -646,7 +634,7 @@ module obm_repair_loader
             if (pass1_ok_q) begin
               step_q   <= STEP_PASS2;
               ps_idx_q <= '0;
-              ps_due_q <= 1'b1;
+              ps_out_q <= '0;
               ps_err_q <= 1'b0;
             end else begin
               step_q      <= STEP_WALK;

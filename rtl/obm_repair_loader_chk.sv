@@ -21,7 +21,7 @@ module obm_repair_loader_chk
     input logic                        chain_req,
     input obr_chain_op_e               chain_op,
     input logic                        chain_bit_in,
-    input logic                        chain_ack,
+    input logic                        chain_gnt,
     input obr_loader_state_e           lstate,
     input logic                        hold,
     input logic                        ready,
@@ -71,7 +71,7 @@ module obm_repair_loader_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) fuse_req && !fuse_done |=> fuse_req && $stable(
       {fuse_op, fuse_word, fuse_record}
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_req && !chain_ack |=> chain_req && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_req && !chain_gnt |=> chain_req && $stable(
       {chain_op, chain_bit_in}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_load |-> tb_free);
@@ -115,7 +115,7 @@ bind obm_repair_loader obm_repair_loader_chk #(
     .chain_req        (chain.req),
     .chain_op         (chain.op),
     .chain_bit_in     (chain.bit_in),
-    .chain_ack        (chain.ack),
+    .chain_gnt        (chain.gnt),
     .lstate           (ctl.lstate),
     .hold             (ctl.hold),
     .ready            (ctl.ready),

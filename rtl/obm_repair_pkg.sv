@@ -113,6 +113,23 @@ package obm_repair_pkg;
 
   localparam int unsigned OBR_ROW_W = $bits(obr_row_t);
 
+  // Spares of a row in walk and chain order: row 0, row 1, IO 0, IO 1
+  localparam int unsigned OBR_NUM_SPARES = 2 * OBR_MAX_SPARES;
+
+  typedef obr_spare_t [OBR_NUM_SPARES-1:0] obr_spares_t;
+
+  function automatic logic [OBR_NUM_SPARES-1:0] obr_spares_present(obr_geom_t geom);
+    return {geom.spare_ios >= 2, geom.spare_ios >= 1, geom.spare_rows >= 2, geom.spare_rows >= 1};
+  endfunction
+
+  function automatic logic [1:0] obr_lowest_spare(logic [OBR_NUM_SPARES-1:0] mask);
+    logic [1:0] index = '0;
+    for (int spare = OBR_NUM_SPARES - 1; spare >= 0; spare--) begin
+      if (mask[spare]) index = 2'(spare);
+    end
+    return index;
+  endfunction
+
   // Fuse record and word
   typedef enum logic [1:0] {
     OBR_KIND_ROW = 2'b01,
