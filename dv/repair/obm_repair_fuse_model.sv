@@ -62,6 +62,7 @@ module obm_repair_fuse_model #(
     if (!armed) return;
     errors++;
     $error("fuse model: %s", text);
+    obm_tb_pkg::stop_at_error("TEST FAILED: fuse macro timing, stopped at the first error");
   endfunction
 
   function automatic bit coin();

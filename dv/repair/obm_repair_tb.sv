@@ -3,7 +3,8 @@
 `include "obm_apb_host.svh"
 
 module obm_repair_tb #(
-    parameter int unsigned CONFIG = 0
+    parameter int unsigned CONFIG = 0,
+    parameter int unsigned CHAIN_DIV = 0
 );
   import obm_repair_pkg::*;
   import obm_repair_ref_pkg::*;
@@ -12,7 +13,7 @@ module obm_repair_tb #(
   localparam int unsigned NUM_MEMS = CONFIG != 0 ? 128 : 6;
   localparam int unsigned NUM_SLOTS = CONFIG != 0 ? 8 : 2;
   localparam int unsigned FUSE_WORDS = CONFIG != 0 ? 256 : 16;
-  localparam int unsigned CHAIN_DIV = CONFIG != 0 ? 4 : 2;
+  localparam int unsigned DIV = CHAIN_DIV != 0 ? CHAIN_DIV : CONFIG != 0 ? 4 : 2;
   localparam int unsigned FAW = obr_log2(FUSE_WORDS);
   localparam int unsigned HALF = 5;
 
@@ -235,6 +236,7 @@ module obm_repair_tb #(
   int unsigned deny_at = '1;
   logic deny_hit = 1'b0;
   longint unsigned cycle = 0;
+  string test_name;
 
   always #(HALF) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -277,7 +279,7 @@ module obm_repair_tb #(
       .GEOM(GEOM),
       .NUM_SLOTS(NUM_SLOTS),
       .FUSE_WORDS(FUSE_WORDS),
-      .CHAIN_DIV(CHAIN_DIV)
+      .CHAIN_DIV(DIV)
   ) u_top (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -403,51 +405,139 @@ module obm_repair_tb #(
 
   // Strobes and stream checks every cycle
   int unsigned strobe_errors = 0;
-  int unsigned shift_gap = 1000;
+  int unsigned strobe_gap = 1000;
+  int unsigned pass_shifts = 0;
+  int unsigned pass_gap_min = 1000;
+  int unsigned pass_gap_max = 0;
+  bit check_shift_rate = 1'b0;
   logic update_q = 1'b0;
   logic chain_so_q = 1'b0;
   int unsigned so_stable = 0;
   int unsigned so_setup_min = 1000;
   logic seg_rst_q = 1'b0;
+  logic rst_q = 1'b1;
+  logic ready_q = 1'b0;
+  logic irq_mid = 1'b0;
+  logic fuse_read_q = 1'b0;
+  int unsigned boot_reads = 0;
+  longint unsigned last_take_cycle = 0;
+  longint unsigned last_write_cycle = 0;
+  longint unsigned last_fuse_cycle = 0;
+  logic fuse_supply_q = 1'b0;
+  int pulse_bit_q = -1;
+  logic [FAW-1:0] pulse_word_q = '0;
+
+  initial check_shift_rate = $test$plusargs("shift_rate");
+
+  function automatic void strobe_error(string text);
+    strobe_errors++;
+    $display("[%0d] ERROR: %s", cycle, text);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %s, stopped at the first error", test_name));
+  endfunction
+
+  // Fuse pins low in reset from power-up, before the first clock edge
+  initial begin
+    #1;
+    if (fuse_read !== 1'b0 || fuse_pgm !== 1'b0 || fuse_supply !== 1'b0)
+      strobe_error("fuse strobes not low at power-up");
+    if (fs_ready !== 1'b0 || apb.pready !== 1'b0)
+      strobe_error($sformatf("fs_ready_o %b pready_o %b at power-up", fs_ready, apb.pready));
+  end
+
+  // Sample irq_o in mid-cycle, a registered output never changes there
+  always @(negedge clk) irq_mid <= irq;
+
   always @(posedge clk) begin
-    if (rst_n && $countones({chain_shift, chain_capture, chain_update}) > 1) begin
-      strobe_errors++;
-      $display("[%0d] ERROR: more than one chain strobe high", cycle);
-    end
-    if (chain_shift && shift_gap < CHAIN_DIV && rst_n) begin
-      strobe_errors++;
-      $display("[%0d] ERROR: shift strobes %0d cycles apart", cycle, shift_gap);
-    end
-    if (chain_shift && chain_so !== chain_so_q && rst_n) begin
-      strobe_errors++;
-      $display("[%0d] ERROR: chain_so_o changed in the cycle of a shift strobe", cycle);
-    end
+    logic any_strobe;
+    any_strobe = chain_shift || chain_capture || chain_update;
+
+    // Chain strobes
+    if (rst_n && $countones({chain_shift, chain_capture, chain_update}) > 1)
+      strobe_error("more than one chain strobe high");
+    if (any_strobe && strobe_gap < DIV && rst_n)
+      strobe_error($sformatf("chain strobes %0d cycles apart, CHAIN_DIV %0d", strobe_gap, DIV));
+    if (chain_shift && chain_so !== chain_so_q && rst_n)
+      strobe_error("chain_so_o not set two cycles before the edge that ends its shift strobe");
+    if (any_strobe && !rst_n && !rst_q) strobe_error("chain strobe high in block reset");
     if (chain_shift && rst_n && so_stable < so_setup_min) so_setup_min = so_stable;
     so_stable  <= chain_so !== chain_so_q ? 1 : so_stable + 1;
     chain_so_q <= chain_so;
-    shift_gap  <= chain_shift ? 1 : (shift_gap < 1000 ? shift_gap + 1 : shift_gap);
-    if (!rst_n && (fs_ready || apb.pready) && cycle > 2) begin
-      strobe_errors++;
-      $display("[%0d] ERROR: fs_ready_o %0b pready_o %0b in reset", cycle, fs_ready, apb.pready);
+    strobe_gap <= any_strobe ? 1 : (strobe_gap < 1000 ? strobe_gap + 1 : strobe_gap);
+
+    // Shift rate within a pass of L + 8 shifts
+    if (!rst_n || chain_capture) pass_shifts <= 0;
+    else if (chain_shift) begin
+      int unsigned index;
+      index = pass_shifts == CHAIN_LEN + 8 ? 1 : pass_shifts + 1;
+      pass_shifts <= index;
+      if (index > 1) begin
+        if (strobe_gap < pass_gap_min) pass_gap_min = strobe_gap;
+        if (strobe_gap > pass_gap_max) pass_gap_max = strobe_gap;
+        if (check_shift_rate && strobe_gap != DIV)
+          strobe_error($sformatf("shift %0d of a pass came %0d cycles after the one before, CHAIN_DIV %0d",
+                                 index, strobe_gap, DIV));
+      end
     end
+
+    // Ports in reset and in the boot
+    if (!rst_n && (fs_ready !== 1'b0 || apb.pready !== 1'b0))
+      strobe_error($sformatf("fs_ready_o %b pready_o %b in reset", fs_ready, apb.pready));
+    if (!rst_n && (fuse_read !== 1'b0 || fuse_pgm !== 1'b0 || fuse_supply !== 1'b0))
+      strobe_error($sformatf("fuse strobes read %b pgm %b supply %b in reset", fuse_read, fuse_pgm,
+                             fuse_supply));
+    if (rst_n && !rst_q && repair_ready !== 1'b0)
+      strobe_error("repair_ready_o high in the first cycle after a block reset");
+    if (rst_n && rst_q && ready_q && !repair_ready) strobe_error("repair_ready_o fell without a reset");
+    if (rst_n && fs_ready && !repair_ready) strobe_error("fs_ready_o high before the boot ended");
+    if (rst_n && fs_ready && (any_strobe || fuse_read || fuse_supply))
+      strobe_error("fs_ready_o high while the loader drives the chain or the fuses");
+    if (irq !== irq_mid && cycle > 0) strobe_error("irq_o changed between clock edges");
+
+    // Boot reads every fuse word from 0 upward
+    if (!rst_n) boot_reads <= 0;
+    else if (!repair_ready && fuse_read && !fuse_read_q) begin
+      if (int'(fuse_addr) != boot_reads)
+        strobe_error($sformatf("boot read word %0d, word %0d expected", fuse_addr, boot_reads));
+      boot_reads <= boot_reads + 1;
+    end
+    if (rst_n && repair_ready && !ready_q && rst_q && boot_reads != FUSE_WORDS)
+      strobe_error($sformatf("boot read %0d fuse words, %0d expected", boot_reads, FUSE_WORDS));
+    fuse_read_q <= fuse_read;
+
+    // Pulses of one word rise in bit order between two reads
+    if (!rst_n || (fuse_read && !fuse_read_q)) pulse_bit_q <= -1;
+    else if (fuse_supply && !fuse_supply_q) begin
+      if (fuse_addr == pulse_word_q && int'(fuse_bit) <= pulse_bit_q)
+        strobe_error($sformatf("pulse of bit %0d of word %0d after bit %0d without a read between",
+                               fuse_bit, fuse_addr, pulse_bit_q));
+      pulse_bit_q  <= int'(fuse_bit);
+      pulse_word_q <= fuse_addr;
+    end
+    fuse_supply_q <= fuse_supply;
+    if (fuse_read || fuse_supply) last_fuse_cycle <= cycle;
+
+    // Edges of the last record taken and the last APB write
+    if (rst_n && fs_valid && fs_ready) last_take_cycle <= cycle;
+    if (rst_n && apb.psel && apb.penable && apb.pwrite && apb.pready) last_write_cycle <= cycle;
+
     update_q  <= chain_update;
     seg_rst_q <= &seg_rst_n;
-    if (seg_out_changed != 0 && !update_q && seg_rst_q && &seg_rst_n) begin
-      strobe_errors++;
-      $display("[%0d] ERROR: segment outputs changed without an update", cycle);
-    end
+    rst_q     <= rst_n;
+    ready_q   <= repair_ready;
+    if (seg_out_changed != 0 && !update_q && seg_rst_q && &seg_rst_n)
+      strobe_error("segment outputs changed without an update");
   end
 
   // Shared test state
   obm_apb_host host;
   obr_ref ref_model;
   int unsigned errors = 0;
-  string test_name;
   longint unsigned boot_cycles;
 
   function automatic void error(string text);
     errors++;
     $display("[%0d] ERROR: %s", cycle, text);
+    obm_tb_pkg::stop_at_error($sformatf("TEST FAILED: %s, stopped at the first error", test_name));
   endfunction
 
   function automatic void progress(string text);
@@ -459,7 +549,7 @@ module obm_repair_tb #(
     obr_geom_t geom_list[] = new[NUM_MEMS];
     obr_ref model;
     foreach (geom_list[k]) geom_list[k] = GEOM[k];
-    model = new(NUM_MEMS, geom_list, NUM_SLOTS, FUSE_WORDS, CHAIN_DIV);
+    model = new(NUM_MEMS, geom_list, NUM_SLOTS, FUSE_WORDS, DIV);
     return model;
   endfunction
 

@@ -116,6 +116,16 @@ task automatic offer(bit [1:0] kind, int unsigned mem, int unsigned addr,
   if (to_model) ref_model.stream(kind, mem, addr, mask);
 endtask
 
+// Wait for a number of shift strobes, which can be high in back-to-back cycles at CHAIN_DIV 1
+task automatic wait_shifts(int unsigned count);
+  int unsigned seen = 0;
+  while (seen < count) begin
+    @(negedge clk);
+    if (chain_shift) seen++;
+  end
+  host.align();
+endtask
+
 // Drain the analyzer pipeline
 task automatic settle();
   wait_cycles(8);
@@ -320,6 +330,20 @@ task automatic check_all(string what);
   progress($sformatf("%s checked, %0d mismatches", what, errors - errors_at_start));
 endtask
 
+// Write CMD at once, without draining the analyzer first
+task automatic command_now(bit [31:0] value, bit busy = 1'b0);
+  host.write(16'(REG_CMD), value);
+  void'(ref_model.command(value, busy, pgm_allow));
+endtask
+
+// Offer one record and return the cycles until it was taken, 1 without a stall
+task automatic offer_timed(bit [1:0] kind, int unsigned mem, int unsigned addr,
+                           bit [OBR_MAX_WIDTH-1:0] mask, output int unsigned cycles);
+  longint unsigned start = cycle;
+  offer(kind, mem, addr, mask);
+  cycles = int'(cycle - start);
+endtask
+
 // Clear every interrupt and error bit in the block and the model
 task automatic clear_status();
   reg_write(REG_IRQ_STATUS, '1);
@@ -354,6 +378,9 @@ function automatic void finish_test();
   int unsigned total = errors + host.errors + u_fuse.errors + strobe_errors;
   $display("%s: chain_so_o was stable for at least %0d cycles at a shift strobe", test_name,
            so_setup_min);
+  if (pass_gap_max != 0)
+    $display("%s: shifts within a pass came %0d to %0d cycles apart, CHAIN_DIV %0d", test_name,
+             pass_gap_min, pass_gap_max, DIV);
   $display("%s: %0d checks failed (testbench %0d, APB %0d, fuse timing %0d, strobes %0d)",
            test_name, total, errors, host.errors, u_fuse.errors, strobe_errors);
   if (total == 0) $display("TEST PASSED");

@@ -272,7 +272,7 @@ task automatic test_chain();
   begin
     int err;
     command(32'h1, 1'b0, 1'b0, err);
-    repeat (CHAIN_LEN + 12) @(posedge chain_shift);
+    wait_shifts(CHAIN_LEN + 12);
     chain_fault = 1;
     break_at = $urandom_range(NUM_MEMS - 1);
     wait_idle();
@@ -325,7 +325,7 @@ task automatic test_reset();
   begin
     int err;
     command(32'h1, 1'b0, 1'b0, err);
-    repeat (CHAIN_LEN + 20) @(posedge chain_shift);
+    wait_shifts(CHAIN_LEN + 20);
     wait_cycles(1);
     progress("block reset in mid-shift");
   end
@@ -787,6 +787,366 @@ task automatic test_random();
   end
 endtask
 
+// Loader states, commands in every operation and the order of command errors
+task automatic test_loader();
+  int err;
+  logic [31:0] status;
+  longint unsigned released;
+  blank_fuse();
+  cold_boot();
+  analyze(0, 1);
+  analyze(2, 1);
+  chain_load();
+  clear_status();
+
+  // Commands while a boot runs
+  progress("commands during a boot");
+  @(negedge clk);
+  rst_n = 1'b0;
+  wait_cycles(3);
+  rst_n = 1'b1;
+  released = cycle;
+  ref_model.block_reset();
+  sync_fuse_timing();
+  host.read(16'(REG_STATUS), status);
+  if (status[3:0] != 4'h0) error($sformatf("STATUS %08h in the boot, STATE BOOT and READY 0 expected", status));
+  command_now(32'h1, 1'b1);
+  unlock();
+  command_now(32'h2, 1'b1);
+  command_now(32'h3, 1'b1);
+  command_now(32'h4, 1'b1);
+  if (repair_ready) error("the boot ended before the commands were judged");
+  wait_boot(released);
+  ref_model.boot(1'b1);
+  check_all("commands during a boot");
+  clear_status();
+
+  // Commands while a chain load runs
+  analyze(1, 1);
+  command(32'h1, 1'b0, 1'b0, err);
+  host.read(16'(REG_STATUS), status);
+  if (status[2:0] != 3'd2) error($sformatf("STATUS %08h in a chain load, STATE 2 expected", status));
+  unlock();
+  command_now(32'h2, 1'b1);
+  command_now(32'h5, 1'b1);
+  wait_idle();
+  ref_model.chain_load(1'b1);
+  check_all("commands during a chain load");
+  clear_status();
+
+  // Commands while a program runs
+  unlock();
+  command(32'h2, 1'b0, 1'b0, err);
+  host.read(16'(REG_STATUS), status);
+  if (status[2:0] != 3'd3) error($sformatf("STATUS %08h in a program, STATE 3 expected", status));
+  command_now(32'h1, 1'b1);
+  unlock();
+  command_now(32'h2, 1'b1);
+  command_now(32'h4, 1'b1);
+
+  // A record offered in the program waits for its end
+  offer(OBR_REC_BEGIN, 5, 0, '0, 1'b0);
+  if (last_take_cycle <= last_fuse_cycle)
+    error($sformatf("record taken at edge %0d, the program strobes ran to edge %0d", last_take_cycle,
+                    last_fuse_cycle));
+  wait_idle();
+  ref_model.program_spares();
+  ref_model.stream(OBR_REC_BEGIN, 5, 0, '0);
+  offer(OBR_REC_END, 5, 0, '0);
+  check_all("commands during a program");
+  clear_status();
+
+  // SLOT_OPEN ahead of LOCKED, LOCKED ahead of DENIED
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  command(32'h2, 1'b0, 1'b0, err);
+  pgm_allow = 1'b0;
+  command(32'h2, 1'b0, 1'b0, err);
+  command(32'h4, 1'b0, 1'b0, err);
+  command(32'h2, 1'b0, 1'b0, err);
+  pgm_allow = 1'b1;
+  check_all("order of command errors");
+  clear_status();
+
+  // CMD acts only with every strobe, CMD and UNLOCK read as 0
+  reg_write(REG_CMD, 32'h1, 4'hE);
+  reg_write(REG_CMD, 32'h1, 4'h1);
+  reg_check(REG_CMD, "CMD");
+  unlock();
+  reg_check(REG_UNLOCK, "UNLOCK");
+  check_all("CMD with a strobe low");
+  reg_write(REG_UNLOCK, 32'h0);
+
+  // CLEAR in the cycle an END is taken lets the END finish
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, 4 * 33, 144'h1);
+  settle();
+  fork
+    host.write(16'(REG_CMD), 32'h4);
+    begin
+      @(negedge clk);
+      @(negedge clk);
+      offer(OBR_REC_END, 0, 0, '0, 1'b0);
+    end
+  join
+  if (last_take_cycle != last_write_cycle)
+    error($sformatf("END taken at edge %0d, CMD written at edge %0d", last_take_cycle, last_write_cycle));
+  ref_model.stream(OBR_REC_END, 0, 0, '0);
+  void'(ref_model.command(32'h4, 1'b0, pgm_allow));
+  check_all("CLEAR in the cycle of an END");
+
+  // CLEAR in the cycle a BEGIN is taken frees its slot too
+  fork
+    host.write(16'(REG_CMD), 32'h4);
+    begin
+      @(negedge clk);
+      @(negedge clk);
+      offer(OBR_REC_BEGIN, 1, 0, '0, 1'b0);
+    end
+  join
+  if (last_take_cycle != last_write_cycle)
+    error($sformatf("BEGIN taken at edge %0d, CMD written at edge %0d", last_take_cycle, last_write_cycle));
+  ref_model.stream(OBR_REC_BEGIN, 1, 0, '0);
+  void'(ref_model.command(32'h4, 1'b0, pgm_allow));
+  check_all("CLEAR in the cycle of a BEGIN");
+
+  // PROGRAM in the cycle a record is taken is refused and uses up the unlock
+  unlock();
+  fork
+    command(32'h2, 1'b0, 1'b1, err);
+    begin
+      @(negedge clk);
+      @(negedge clk);
+      offer(OBR_REC_BEGIN, 3, 0, '0);
+    end
+  join
+  if (last_take_cycle != last_write_cycle)
+    error($sformatf("BEGIN taken at edge %0d, CMD written at edge %0d", last_take_cycle, last_write_cycle));
+  check_all("PROGRAM with a record taken in the same cycle");
+  command(32'h4, 1'b0, 1'b0, err);
+  check_all("CLEAR after the refused PROGRAM");
+endtask
+
+// Stream stalls, slot corners and a W1C clear that meets a set
+task automatic test_stalls();
+  int unsigned cycles;
+  blank_fuse();
+  cold_boot();
+  clear_status();
+
+  // At most one stall cycle for a BEGIN or an END, FAIL records at one per cycle
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer_timed(OBR_REC_FAIL, 0, 4 * 3, 144'h1, cycles);
+  if (cycles > 2) error($sformatf("FAIL after BEGIN took %0d cycles", cycles));
+  offer_timed(OBR_REC_FAIL, 0, 4 * 5, 144'h2, cycles);
+  if (cycles != 1) error($sformatf("FAIL after FAIL took %0d cycles", cycles));
+  offer_timed(OBR_REC_END, 0, 0, '0, cycles);
+  if (cycles != 1) error($sformatf("END after FAIL took %0d cycles", cycles));
+  offer_timed(OBR_REC_BEGIN, 1, 0, '0, cycles);
+  if (cycles > 2) error($sformatf("BEGIN of another memory after END took %0d cycles", cycles));
+
+  // BEGIN right after END of the same memory waits at most 8 cycles and sees the result
+  offer(OBR_REC_FAIL, 1, 7, 144'h1);
+  offer(OBR_REC_END, 1, 0, '0);
+  offer_timed(OBR_REC_BEGIN, 1, 0, '0, cycles);
+  if (cycles > 10) error($sformatf("BEGIN after END of the same memory took %0d cycles", cycles));
+  progress($sformatf("BEGIN after END of the same memory took %0d cycles", cycles));
+  offer(OBR_REC_FAIL, 1, 9, 144'h1);
+  offer(OBR_REC_END, 1, 0, '0);
+  check_all("BEGIN after END of the same memory");
+
+  // A BEGIN that finds every slot open waits for the closing one
+  offer(OBR_REC_BEGIN, 2, 0, '0);
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_END, 2, 0, '0);
+  offer_timed(OBR_REC_BEGIN, 3, 0, '0, cycles);
+  if (cycles > 10) error($sformatf("BEGIN behind a closing slot took %0d cycles", cycles));
+  progress($sformatf("BEGIN behind a closing slot took %0d cycles", cycles));
+  offer(OBR_REC_END, 4, 0, '0);
+  offer(OBR_REC_END, 3, 0, '0);
+  check_all("BEGIN waits for a closing slot");
+  clear_status();
+
+  // Dropped records never stall the stream
+  offer(OBR_REC_BEGIN, 3, 0, '0);
+  settle();
+  for (int unsigned i = 0; i < 5; i++) begin
+    bit [1:0] kinds[5] = '{OBR_REC_FAIL, OBR_REC_FAIL, OBR_REC_BEGIN, OBR_REC_END, 2'd3};
+    int unsigned mems[5] = '{5, 1, 100, 4, 2};
+    for (int unsigned j = 0; j < 6; j++) begin
+      offer_timed(kinds[i], mems[i], i == 0 ? 64 + j : j, 144'h1, cycles);
+      if (cycles != 1)
+        error($sformatf("dropped record of kind %0d for memory %0d took %0d cycles", kinds[i], mems[i], cycles));
+    end
+  end
+  check_all("dropped records");
+  clear_status();
+
+  // BEGIN_OPEN ahead of BEGIN_FULL, the open slot kept as it was
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, 4 * 20, 144'h1);
+  offer(OBR_REC_BEGIN, 0, 0, '0);
+  offer(OBR_REC_FAIL, 0, 4 * 30, 144'h1);
+  offer(OBR_REC_END, 0, 0, '0);
+  offer(OBR_REC_END, 3, 0, '0);
+  check_all("BEGIN_OPEN keeps the open slot");
+
+  // A window read once STATUS.SLOTS has counted the END down returns its result
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 2 * 7, 144'h4);
+  offer(OBR_REC_END, 4, 0, '0);
+  begin
+    logic [31:0] status;
+    int unsigned reads = 0;
+    do begin
+      host.read(16'(REG_STATUS), status);
+      reads++;
+    end while (status[12:8] != 0 && reads < 20);
+    if (status[12:8] != 0) error("STATUS.SLOTS never counted the END down");
+    for (int unsigned index = 0; index < 5; index++)
+      reg_check(REG_WINDOW + 32 * 4 + 4 * index, "window after SLOTS fell");
+  end
+
+  // fs_ready_o does not follow fs_valid_i or the record within a cycle
+  offer(OBR_REC_BEGIN, 2, 0, '0, 1'b1);
+  for (int unsigned i = 0; i < 12; i++) begin
+    logic ready_valid;
+    fs_valid = 1'b1;
+    fs_kind  = 2'(i);
+    fs_mem   = 7'(i % 3 == 0 ? 2 : i);
+    #1;
+    ready_valid = fs_ready;
+    fs_valid = 1'b0;
+    fs_kind  = 2'(i + 1);
+    fs_mem   = 7'(i + 5);
+    #1;
+    if (fs_ready !== ready_valid) error($sformatf("fs_ready_o followed fs_valid_i in cycle %0d", cycle));
+    @(negedge clk);
+    if (i == 5) begin
+      offer(OBR_REC_END, 2, 0, '0);
+      offer(OBR_REC_BEGIN, 2, 0, '0);
+    end
+  end
+  host.align();
+  offer(OBR_REC_END, 2, 0, '0);
+  check_all("fs_ready_o apart from fs_valid_i");
+
+  // IRQ_STATUS clear meeting a set keeps the bit
+  for (int offset = -6; offset < 5; offset++) begin
+    logic [31:0] value;
+    fork
+      begin
+        wait_cycles(offset < 0 ? -offset : 0);
+        host.write(16'(REG_IRQ_STATUS), 32'h10);
+      end
+      begin
+        wait_cycles(offset > 0 ? offset : 0);
+        offer(OBR_REC_END, 3, 0, '0);
+      end
+    join
+    settle();
+    host.read(16'(REG_IRQ_STATUS), value);
+    progress($sformatf("W1C and set at offset %0d, IRQ_STATUS reads %08h", offset, value));
+    if (offset >= 2 && !value[OBR_IRQ_STREAM])
+      error($sformatf("IRQ_STATUS.STREAM lost at offset %0d", offset));
+    ref_model.irq_status[OBR_IRQ_STREAM] = value[OBR_IRQ_STREAM];
+  end
+  check_all("IRQ_STATUS clear meeting a set");
+endtask
+
+// Fuse records against the spares of loaded segments
+task automatic test_remap();
+  obr_record_t record = '0;
+  bit [31:0] word;
+  blank_fuse();
+  record.kind  = OBR_KIND_ROW;
+  record.mem   = 7'd0;
+  record.index = 1'b0;
+  record.addr  = 14'd5;
+  preload_fuse(0, encode(record));
+  cold_boot();
+  check_all("cold boot from one record");
+
+  // Add a later record for the same spare, a corrected, an uncorrectable and an uncommitted word
+  record.addr = 14'd9;
+  preload_fuse(1, encode(record));
+  record.kind  = OBR_KIND_IO;
+  record.mem   = 7'd1;
+  record.addr  = 14'd3;
+  word = encode(record);
+  word[12] = ~word[12];
+  preload_fuse(2, word);
+  record.kind = OBR_KIND_ROW;
+  record.addr = 14'd6;
+  word = encode(record);
+  word[4] = ~word[4];
+  word[7] = ~word[7];
+  preload_fuse(3, word);
+  record.kind  = OBR_KIND_IO;
+  record.mem   = 7'd2;
+  record.index = 1'b1;
+  record.addr  = 14'd40;
+  preload_fuse(5, encode(record) & 32'h3FFF_FFFF);
+
+  // Warm boot keeps the loaded address and clears its fused flag
+  block_reset(1'b0);
+  check_all("warm boot, a later record for a loaded spare");
+  if (ref_model.rows[0].row[0].addr != 5 || ref_model.rows[0].row[0].fused)
+    error("model: the loaded spare did not keep its address unfused");
+
+  // Cold boot takes the later record
+  block_reset(1'b1);
+  check_all("cold boot, the later record wins");
+  if (ref_model.rows[0].row[0].addr != 9 || !ref_model.rows[0].row[0].fused)
+    error("model: the later record did not win");
+  if (!ref_model.rows[1].io[0].en || ref_model.rows[1].io[0].addr != 3 || ref_model.rows[1].row[0].en)
+    error("model: corrected or uncorrectable word taken wrongly");
+  if (ref_model.fuse_next != 6) error($sformatf("model FUSE_NEXT %0d, 6 expected", ref_model.fuse_next));
+endtask
+
+// Fuse timing fields at zero, odd widths and a change in mid-pulse
+task automatic test_timing();
+  int err;
+  blank_fuse();
+  cold_boot();
+
+  // Zero fields act as 1, RETRY 0 gives no extra round
+  analyze(0, 1);
+  chain_load();
+  reg_write(REG_FUSE_TIME0, 32'h0);
+  reg_write(REG_FUSE_TIME1, 32'h0);
+  program_fuses();
+  check_all("program at zero timing");
+
+  // Odd widths
+  reg_write(REG_FUSE_TIME0, 32'h0203_0105);
+  reg_write(REG_FUSE_TIME1, 32'h0001_0007);
+  analyze(1, 1);
+  chain_load();
+  program_fuses();
+  check_all("program at odd widths");
+
+  // A PULSE written in mid-pulse applies from the next pulse
+  reg_write(REG_FUSE_TIME1, 32'h0002_0010);
+  analyze(2, 1);
+  chain_load();
+  unlock();
+  command(32'h2, 1'b0, 1'b0, err);
+  while (!fuse_pgm) @(negedge clk);
+  host.align();
+  host.write(16'(REG_FUSE_TIME1), 32'h0002_0009);
+  void'(ref_model.reg_write(REG_FUSE_TIME1, 32'h0002_0009, 4'hF, 3'b001));
+  if (!fuse_pgm) error("the pulse ended before the FUSE_TIME1 write");
+  while (fuse_supply) @(negedge clk);
+  sync_fuse_timing();
+  host.align();
+  wait_idle();
+  ref_model.program_spares();
+  check_all("PULSE changed in mid-pulse");
+
+  block_reset(1'b1);
+  check_all("cold boot at the reset timing");
+endtask
+
 // Test dispatch
 task automatic run_test(string name);
   case (name)
@@ -805,6 +1165,10 @@ task automatic run_test(string name);
     "regs": test_regs();
     "corners": test_corners();
     "random": test_random();
+    "loader": test_loader();
+    "stalls": test_stalls();
+    "remap": test_remap();
+    "timing": test_timing();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

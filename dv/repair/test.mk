@@ -8,7 +8,7 @@ REPAIR_IMAGE    := dv/tests/cases/repair_fuse_image128.hex
 
 # The testbench's tasks land in one large C++ file that takes over twenty minutes at -O1, and
 # every run is short, so these builds compile at -O0
-QUICK_BUILDS += repair_boot repair_image repair_boot128
+QUICK_BUILDS += repair_boot repair_image repair_boot128 repair_div1
 
 # Six memories, two slots and sixteen fuse words, the first test builds it
 $(eval $(call obm_test,repair_boot,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=0,$(REPAIR_RUN) +test=boot +watchdog=200000))
@@ -32,9 +32,23 @@ $(eval $(call obm_repair_run,stream,+watchdog=200000))
 $(eval $(call obm_repair_run,regs,+watchdog=200000))
 $(eval $(call obm_repair_run,corners,+watchdog=200000))
 $(eval $(call obm_repair_run,random,+watchdog=800000))
+$(eval $(call obm_repair_run,loader,+watchdog=400000))
+$(eval $(call obm_repair_run,stalls,+watchdog=200000))
+$(eval $(call obm_repair_run,remap,+watchdog=200000))
+$(eval $(call obm_repair_run,timing,+watchdog=600000))
+
+# Boot with every shift of a pass held to CHAIN_DIV cycles
+$(eval $(call obm_run,repair_rate,$(BUILD)/repair_boot/Vobm_repair_tb,$(REPAIR_RUN) +test=boot +shift_rate +watchdog=200000))
 
 # 128 memories of mixed geometry booting from a generated fuse image
 $(eval $(call obm_test,repair_image,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=1,$(REPAIR_RUN) +test=image +fuse_image=$(REPAIR_IMAGE) +watchdog=600000))
 
+# Boot of the mixed build with every shift of a pass held to CHAIN_DIV cycles
+$(eval $(call obm_run,repair_image_rate,$(BUILD)/repair_image/Vobm_repair_tb,$(REPAIR_RUN) +test=boot +shift_rate +watchdog=200000))
+
 # 128 memories with the longest segment, 49 bits each, for the boot time at blank fuses
 $(eval $(call obm_test,repair_boot128,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=2,$(REPAIR_RUN) +test=boot +watchdog=200000))
+
+# The small build at one cycle per chain shift, for the strobe spacing and the shift rate
+$(eval $(call obm_test,repair_div1,obm_repair_tb,$(REPAIR_TB_FILES) -GCONFIG=0 -GCHAIN_DIV=1,$(REPAIR_RUN) +test=boot +shift_rate +watchdog=200000))
+$(eval $(call obm_run,repair_div1_chain,$(BUILD)/repair_div1/Vobm_repair_tb,$(REPAIR_RUN) +test=chain +shift_rate +watchdog=400000))
