@@ -43,9 +43,12 @@ SIM_VLT  := dv/common/obm_sim.vlt
 VL_FLAGS := --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
             rtl/lint.vlt $(SIM_VLT)
 # Compile the per-cycle code at -O1 and the run-once code (constructors, initial blocks,
-# coverage point tables) at -O0, which saves a tenth of the compile time
+# coverage point tables) at -O0, which saves a tenth of the compile time. The testbench's
+# initial-block coroutines go to -O0 as well (dv/common/obm_vl_initial.mk), because GCC takes
+# up to fourteen minutes on one of them at -O1.
 VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+            -MAKEFLAGS --file=$(CURDIR)/dv/common/obm_vl_initial.mk \
             -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 # Builds whose runs take seconds compile their C++ at -O0, which halves their build time
@@ -218,7 +221,8 @@ pnr-repair-report:
 # Mutants: one job per row of the table, each after the build of its test has filled the
 # compiler cache, then the verdict over every row. A mutant builds with the same JOBS as
 # the tests, because Verilator groups its output files by that number and any other
-# grouping misses the cache.
+# grouping misses the cache. Every mutant build compiles at -O0, so only the tests that
+# already do share objects with it.
 MUTANT_ROWS := $(shell awk -F'\t' '/^M[0-9]/ {print $$1 ":" $$9}' dv/mutants/mutants.tsv)
 MUTANT_IDS  := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 

@@ -167,9 +167,10 @@ def apply_and_test(row, build, build_jobs):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    # Stop the test at its first error, since one is enough to catch the mutant
+    # Stop the test at its first error, since one is enough to catch the mutant, and compile
+    # every build at -O0, since most runs end at that first error
     command = ["make", "-s", "BUILD=build", f"JOBS={build_jobs}", "RUN_FLAGS=+stop_on_error",
-               f"test-{row['test']}"]
+               "QUICK_BUILDS=%", f"test-{row['test']}"]
     process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                                stderr=subprocess.PIPE, text=True, env=make_env(work),
                                start_new_session=True)

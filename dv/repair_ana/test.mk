@@ -15,7 +15,8 @@ $(eval $(call obm_test,repair_ana_exact,obm_repair_ana_tb,$(REPAIR_ANA_FILES),\
 $(eval $(call obm_run,repair_ana_stream,$(BUILD)/repair_ana_exact/Vobm_repair_ana_tb,\
   +seed=7 +test=stream +watchdog=400000))
 
-# Ten memories and one slot
+# Ten memories and one slot, compiled at -O0 for its short runs
+QUICK_BUILDS += repair_ana_stream1
 $(eval $(call obm_test,repair_ana_stream1,obm_repair_ana_tb,$(REPAIR_ANA_FILES) -GNUM_MEMS=10 \
   -GNUM_SLOTS=1,+seed=9 +test=stream +watchdog=400000))
 $(eval $(call obm_run,repair_ana_exact1,$(BUILD)/repair_ana_stream1/Vobm_repair_ana_tb,\

@@ -6,6 +6,9 @@ E2E_FILES := -Idv/common -Idv/repair -Idv/repair_e2e -f rtl/obm_repair.f dv/comm
              dv/repair_e2e/obm_repair_engine.sv dv/repair_e2e/obm_repair_e2e_tb.sv
 E2E_RUN   := +verilator+seed+11 +seed=11
 
+# Every run takes seconds, so both builds compile at -O0
+QUICK_BUILDS += repair_e2e_flow repair_e2e_stream_slot1
+
 # Eight mixed memories, eight slots, the first test builds it
 $(eval $(call obm_test,repair_e2e_flow,obm_repair_e2e_tb,$(E2E_FILES) -GBUILD=0,$(E2E_RUN) +test=flow +watchdog=600000))
 
