@@ -210,7 +210,8 @@ Fail stream
 -----------
 
 A record is taken in a cycle where ``fs_valid_i`` and ``fs_ready_o`` are both
-high. A BIST engine sends BEGIN for a memory before its first FAIL record, one
+high. Once ``fs_valid_i`` is high, the record and ``fs_valid_i`` must be held
+until the record is taken. A BIST engine sends BEGIN for a memory before its first FAIL record, one
 FAIL record per failing read with the failing bits set in ``fs_mask_i``, and
 END after the last. ``fs_addr_i`` and ``fs_mask_i`` are ignored for BEGIN and
 END. A FAIL with an empty mask is taken and has no effect. Records of several
@@ -512,8 +513,10 @@ Unlock
 ~~~~~~
 
 Writing 0xC0DEF05E to UNLOCK arms the unlock. Writing any other value to
-UNLOCK disarms it. Every write to CMD disarms it after the command has been
-judged, so one unlock allows one PROGRAM command. STATUS.UNLOCKED shows it.
+UNLOCK disarms it. Every write to CMD that completes without an error disarms
+it after the command has been judged, so one unlock allows one PROGRAM command.
+This includes a CMD write with partial strobes, which carries no command. A
+transfer with an error disarms nothing. STATUS.UNLOCKED shows it.
 
 Registers
 ---------
