@@ -53,7 +53,7 @@ Interface   Between                    Transfer
 tbl_if      analyzer, register file    request held until its grant in the same cycle, read
             and loader to the table    data valid with ``rvalid`` one cycle after the grant
 fuse_if     loader to fuse controller  one read or program, held until a one-cycle done
-chain_if    loader to chain unit       capture, shift or update, held until a one-cycle ack
+chain_if    loader to chain unit       capture, shift or update, held until granted, ack after the strobe
 ctl_if      every unit                 commands, timing, state, hold, busy, errors, events
 ==========  =========================  ====================================================
 
@@ -227,8 +227,8 @@ STEP_BLANK (read, NOT_BLANK if any bit is 1), STEP_DATA (pulse every 1 of bits
 29:0 from a pending mask), STEP_DATA_VERIFY, STEP_COMMIT (bits 30 and 31) and
 STEP_COMMIT_VERIFY. A data verify that differs loads the mask with the bits
 that should be 1 and read 0 and counts a round. A commit verify with both bits
-0 pulses both again. ``round_q`` is compared with RETRY, a zero RETRY acting
-as 1, and is cleared when the data verify passes. The next bit is the lowest
+0 pulses both again. ``round_q`` is compared with RETRY, so RETRY 0 gives no
+extra round, and is cleared when the data verify passes. The next bit is the lowest
 pending one, found by a five-level tree of pairs.
 
 Every timing field is sampled in the address cycle of a read or pulse, the
@@ -278,7 +278,8 @@ WALK          every row read and written back with its in-memory flags and state
 ``obm_repair_loader_image`` walks the chain bits in shift order, from segment
 NUM_MEMS-1 down and from the loaded flag up, with per-memory constants of the
 spares present and their address widths. It advances with each data shift and
-registers the field of the bit in flight, which comes out at the acknowledge.
+queues the field and position of every bit in flight, which come out at their
+acknowledges.
 The table work overlaps the shifting. In pass 1 the captured bits of a segment
 are collected, and the acknowledge of its last bit pushes its row as a table
 write while the next shift is issued. The shift that ends a segment is held
@@ -291,9 +292,9 @@ read-ahead keeps up while the port is free. The eight marker bits cover the
 first read. Fuse records are merged in parallel with the fuse reads through a
 one-entry buffer, and a read is held only while that buffer is full.
 
-A shift takes four cycles at CHAIN_DIV 4 or below, a word read READ + 4 and a
-row of the walk three. A boot with its two passes therefore takes about
-8 x (L + 8) + (READ + 4) x FUSE_WORDS + 3 x NUM_MEMS cycles. At 128 memories
+A shift takes CHAIN_DIV cycles, a word read READ + 4 and a row of the walk
+three. A boot with its two passes therefore takes about
+2 x CHAIN_DIV x (L + 8) + (READ + 4) x FUSE_WORDS + 3 x NUM_MEMS cycles. At 128 memories
 of 49 chain bits that is 50,240 + 4,096 + 384 = 54,720. ``make
 test-repair_boot128`` measures 54,733 cycles at that size, within the
 specified 56,000.
@@ -343,7 +344,12 @@ captures.
 A shift is held only in three cases. In the first pass of a boot, the shift
 that ends a segment waits while the row of the segment before has not yet been
 pushed or the table port is taken, so that a row is never overwritten in the
-request register. In the second pass, a shift waits for the row of its segment.
+request register. That row is pushed at the acknowledge of the shift that ends
+the segment before, so with the port free the shift that ends a segment comes
+at least five cycles after that shift, or four at CHAIN_DIV 1. Only a segment of
+fewer than four bits can be shifted through in less time. At CHAIN_DIV 4 this
+affects only a one-bit segment, whose shift comes one cycle late. In the second
+pass, a shift waits for the row of its segment.
 At CHAIN_DIV 1, a step out of a one-bit segment waits for one cycle after the
 walker enters it, because the walker looks up the next segment's layout a cycle
 ahead. With segments of four bits or more and the table port free, no shift is
@@ -401,8 +407,9 @@ obm_fuse_ctrl_chk        no read with the supply on, strobe widths and gap as ta
 obm_repair_loader_chk    one operation at a time, BOOT only after reset, hold while not
                          idle, ready sticky and low in boot, requests held until taken,
                          one command refusal at a time
-obm_repair_chain_chk     one strobe at a time, one cycle long and CHAIN_DIV apart,
-                         ``chain_so_o`` stable in and before a shift strobe, one ack each
+obm_repair_chain_chk     one strobe at a time and CHAIN_DIV apart, a waiting shift exactly
+                         CHAIN_DIV after the one before, ``chain_so_o`` set two cycles
+                         ahead of its edge (one at CHAIN_DIV 1), one ack per strobe
 obm_repair_segment_chk   active stage changed only by update or reset, loaded after
                          update, shift stage held without a strobe
 obm_repair_apb_chk       APB4 requester rules, ``pready_o`` only in an access phase and low
@@ -423,11 +430,12 @@ Path              Setup            Hold             Reason
 ================  ===============  ===============  ==================================
 from chain_si_i   CHAIN_DIV        CHAIN_DIV - 1    the last segment changes only at a
                                                     strobe edge, sampled CHAIN_DIV later
-to chain_so_o     2                1                set a cycle or more before the strobe
+to chain_so_o     2                1                set two cycles before the sampling edge
 ================  ===============  ===============  ==================================
 
 The SDC sets ``chain_div`` to 4 as a literal, so you must change it with the
 CHAIN_DIV of the build. At chip level you constrain each hop from a segment's
 ``chain_so_o`` to the next segment, and from the last segment to
 ``chain_si_i``, as a multicycle path of CHAIN_DIV cycles, and the hop from the
-block to segment 0 as two cycles. The strobes stay single-cycle paths.
+block to segment 0 as two cycles. At CHAIN_DIV 1 every hop is a single-cycle path
+and the multicycle lines must be removed. The strobes stay single-cycle paths.

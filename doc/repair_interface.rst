@@ -171,9 +171,13 @@ every path from one segment to the next, and from the last segment to
 ``chain_si_i``, can be constrained as a multicycle path of ``CHAIN_DIV``
 cycles. Within a pass each shift comes exactly ``CHAIN_DIV`` cycles after the
 one before. A shift comes later only while a table-window read holds the table
-port, or next to a segment of fewer than four bits. At ``CHAIN_DIV`` 1 the
-shifts of a pass fall in consecutive cycles, and ``chain_shift_o`` stays high
-through them.
+port, or next to a segment of fewer than four bits. In the first pass of a
+boot, the shift that moves out the last bit of a segment comes at least five
+cycles after the shift that moved out the last bit of the segment before (four
+at ``CHAIN_DIV`` 1), so at ``CHAIN_DIV`` 4 the shift of a one-bit segment comes
+one cycle late. At ``CHAIN_DIV`` 1 a shift that leaves a one-bit segment can
+also come one cycle late. At ``CHAIN_DIV`` 1 the shifts of a pass fall in
+consecutive cycles otherwise, and ``chain_shift_o`` stays high through them.
 
 ``chain_so_o`` is set at least two cycles before the edge that ends its shift
 strobe. At ``CHAIN_DIV`` 2 it is set at the edge that ends the shift before,

@@ -700,7 +700,8 @@ package obm_repair_ref_pkg;
       return {spare.en, spare.in_mem, spare.fused, 15'd0, spare.addr};
     endfunction
 
-    // Expected write of a register other than CMD, returns PSLVERR
+    // Expected write of a register, returns PSLVERR. A CMD write with every strobe goes to
+    // command(), one with a strobe low carries no command but still disarms the unlock.
     function automatic bit reg_write(int unsigned addr, bit [31:0] data, bit [3:0] strobe,
                                      bit [2:0] prot);
       bit [31:0] mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
@@ -710,6 +711,7 @@ package obm_repair_ref_pkg;
       if (error) return 1'b1;
       case (addr)
         REG_UNLOCK: if (strobe == 4'hF) unlocked = data == OBR_UNLOCK_KEY;
+        REG_CMD: if (strobe != 4'hF) unlocked = 1'b0;
         REG_IRQ_STATUS: irq_status &= ~6'(data & mask);
         REG_IRQ_ENABLE: irq_enable = 6'((irq_enable & ~mask) | (data & mask));
         REG_ERR_STATUS: err_status &= ~(data & mask & 32'h0307_1F0F);

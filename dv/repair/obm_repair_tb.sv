@@ -414,6 +414,9 @@ module obm_repair_tb #(
   logic chain_so_q = 1'b0;
   int unsigned so_stable = 0;
   int unsigned so_setup_min = 1000;
+  bit window_read_seen = 1'b0;
+  int unsigned late_window = 0;
+  int unsigned late_short = 0;
   logic seg_rst_q = 1'b0;
   logic rst_q = 1'b1;
   logic ready_q = 1'b0;
@@ -428,6 +431,36 @@ module obm_repair_tb #(
   logic [FAW-1:0] pulse_word_q = '0;
 
   initial check_shift_rate = $test$plusargs("shift_rate");
+
+  // Mark the chain image bits that lie in a segment of fewer than four bits, last memory first
+  bit short_bit[CHAIN_LEN];
+  initial begin
+    int unsigned position = 0;
+    for (int k = NUM_MEMS - 1; k >= 0; k--) begin
+      for (int unsigned b = 0; b < obr_seg_len(GEOM[k]); b++) begin
+        short_bit[position] = obr_seg_len(GEOM[k]) < 4;
+        position++;
+      end
+    end
+  end
+
+  function automatic bit short_at(int position);
+    return position >= 0 && position < int'(CHAIN_LEN) && short_bit[position];
+  endfunction
+
+  // A shift borders a short segment when the bit it moves out or in, or the bit of the shift
+  // before on the same side, lies in one. Shift 1 of a pass moves out image bit 0 and moves in
+  // the first marker bit.
+  function automatic bit next_to_short(int unsigned index);
+    int out_bit = int'(index) - 1;
+    int in_bit = int'(index) - 1 - int'(OBR_MARKER_W);
+    return short_at(out_bit) || short_at(out_bit - 1) || short_at(in_bit) || short_at(in_bit - 1);
+  endfunction
+
+  // Table-window read without an error in its access phase
+  logic window_read;
+  assign window_read = apb.psel && apb.penable && !apb.pwrite && apb.paddr[12] &&
+      int'(apb.paddr[11:5]) < NUM_MEMS && apb.paddr[4:0] < 5'h14 && apb.paddr[1:0] == 2'b00;
 
   function automatic void strobe_error(string text);
     strobe_errors++;
@@ -449,6 +482,8 @@ module obm_repair_tb #(
 
   always @(posedge clk) begin
     logic any_strobe;
+    int unsigned so_run;
+    int unsigned index;
     any_strobe = chain_shift || chain_capture || chain_update;
 
     // Chain strobes
@@ -456,28 +491,46 @@ module obm_repair_tb #(
       strobe_error("more than one chain strobe high");
     if (any_strobe && strobe_gap < DIV && rst_n)
       strobe_error($sformatf("chain strobes %0d cycles apart, CHAIN_DIV %0d", strobe_gap, DIV));
-    if (chain_shift && chain_so !== chain_so_q && rst_n)
-      strobe_error("chain_so_o not set two cycles before the edge that ends its shift strobe");
     if (any_strobe && !rst_n && !rst_q) strobe_error("chain strobe high in block reset");
-    if (chain_shift && rst_n && so_stable < so_setup_min) so_setup_min = so_stable;
-    so_stable  <= chain_so !== chain_so_q ? 1 : so_stable + 1;
+
+    // Setup of chain_so_o, counted in cycles of its present value up to the strobe
+    so_run = chain_so === chain_so_q ? so_stable + 1 : 1;
+    if (DIV == 1 && rst_n && chain_so !== chain_so_q && !chain_shift)
+      strobe_error("chain_so_o changed in a cycle without a shift strobe, CHAIN_DIV 1");
+    if (DIV > 1 && chain_shift && rst_n && so_run < 2)
+      strobe_error("chain_so_o not set two cycles before the edge that ends its shift strobe");
+    if (chain_shift && rst_n && so_run < so_setup_min) so_setup_min = so_run;
+    so_stable  <= so_run;
     chain_so_q <= chain_so;
-    strobe_gap <= any_strobe ? 1 : (strobe_gap < 1000 ? strobe_gap + 1 : strobe_gap);
 
     // Shift rate within a pass of L + 8 shifts
     if (!rst_n || chain_capture) pass_shifts <= 0;
     else if (chain_shift) begin
-      int unsigned index;
       index = pass_shifts == CHAIN_LEN + 8 ? 1 : pass_shifts + 1;
       pass_shifts <= index;
       if (index > 1) begin
         if (strobe_gap < pass_gap_min) pass_gap_min = strobe_gap;
         if (strobe_gap > pass_gap_max) pass_gap_max = strobe_gap;
-        if (check_shift_rate && strobe_gap != DIV)
+
+        // At CHAIN_DIV 2 the bit follows the shift before at its edge, late shifts included
+        if (DIV == 2 && so_run < strobe_gap)
+          strobe_error($sformatf("chain_so_o of shift %0d not set at the edge that ends the shift before",
+                                 index));
+
+        // Late only across a window read or next to a short segment, never early
+        if (strobe_gap > DIV && window_read_seen) late_window++;
+        else if (strobe_gap > DIV && next_to_short(index)) late_short++;
+        if (check_shift_rate && (strobe_gap < DIV || (strobe_gap > DIV && !window_read_seen &&
+                                                      !next_to_short(index))))
           strobe_error($sformatf("shift %0d of a pass came %0d cycles after the one before, CHAIN_DIV %0d",
                                  index, strobe_gap, DIV));
       end
     end
+    strobe_gap <= any_strobe ? 1 : (strobe_gap < 1000 ? strobe_gap + 1 : strobe_gap);
+
+    // Window reads since the last shift, its own cycle left out
+    if (!rst_n || chain_shift) window_read_seen <= 1'b0;
+    else if (window_read) window_read_seen <= 1'b1;
 
     // Ports in reset and in the boot
     if (!rst_n && (fs_ready !== 1'b0 || apb.pready !== 1'b0))

@@ -381,6 +381,9 @@ function automatic void finish_test();
   if (pass_gap_max != 0)
     $display("%s: shifts within a pass came %0d to %0d cycles apart, CHAIN_DIV %0d", test_name,
              pass_gap_min, pass_gap_max, DIV);
+  if (late_window + late_short != 0)
+    $display("%s: %0d late shifts across a window read, %0d next to a short segment", test_name,
+             late_window, late_short);
   $display("%s: %0d checks failed (testbench %0d, APB %0d, fuse timing %0d, strobes %0d)",
            test_name, total, errors, host.errors, u_fuse.errors, strobe_errors);
   if (total == 0) $display("TEST PASSED");

@@ -393,6 +393,28 @@ task automatic test_lock();
   command(32'h4, 1'b0, 1'b0, err);
   program_fuses('1, 1'b0);
   check_all("program after CLEAR between");
+
+  // Disarm with a CMD write that has a strobe low, the PROGRAM after it is locked out
+  progress("CMD with a strobe low after the key");
+  clear_status();
+  unlock();
+  reg_write(REG_CMD, 32'h2, 4'h7);
+  reg_check(REG_STATUS, "unlock after CMD with a strobe low");
+  program_fuses('1, 1'b0);
+  if (ref_model.err_status != 32'(1) << ERR_CMD_LOCKED)
+    error($sformatf("model ERR_STATUS %08h, CMD_LOCKED alone expected", ref_model.err_status));
+  check_all("program after CMD with a strobe low");
+
+  // Keep the unlock through a CMD write that ends with PSLVERR
+  progress("CMD with PSLVERR after the key");
+  unlock();
+  reg_write(REG_CMD, 32'h2, 4'hF, 3'b000);
+  reg_check(REG_STATUS, "unlock after CMD with PSLVERR");
+  if (!ref_model.unlocked) error("model lost the unlock to a CMD write with PSLVERR");
+  reg_write(REG_UNLOCK, 32'h0);
+  check_all("unlock kept through CMD with PSLVERR");
+
+  // Key written with a strobe low leaves the unlock as it was
   unlock();
   reg_write(REG_UNLOCK, OBR_UNLOCK_KEY, 4'h7);
   reg_check(REG_STATUS, "unlock with partial strobes");
