@@ -52,9 +52,11 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
             -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 # Builds whose runs take seconds compile their C++ at -O0, which halves their build time
-# and costs a few seconds of run
+# and costs a few seconds of run. The other builds compile each generated file on its own
+# rather than in one group per job, so that the initial-block file can go to -O0.
 QUICK_BUILDS := formal_sim% net_% ram regs% signature tile_% top_model wrapper sys_options
-obm_quick     = $(if $(filter $(QUICK_BUILDS),$(1)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+obm_quick     = $(if $(filter $(QUICK_BUILDS),$(1)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0,\
+                  --output-groups 0)
 
 # The 128-array build and its runs are the longest chain and set the wall time on a machine
 # with cores to spare. Its C++ compile leaves make's job server, which would otherwise hand
