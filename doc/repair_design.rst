@@ -286,9 +286,9 @@ write while the next shift is issued. The shift that ends a segment is held
 back only while the previous row's write still waits for the port, so a row is
 never overwritten in the request register. In pass 2 the image keeps the row of
 the segment being shifted and reads the next row as soon as its buffer is free.
-A row read takes about four cycles from request to swap, no longer than one
-shift, and the loaded flag that starts each segment needs no row, so the
-read-ahead keeps up while the port is free. The eight marker bits cover the
+A row read takes about four cycles from request to swap, and the loaded flag
+that starts each segment needs no row, so the read-ahead keeps up with segments
+of four bits or more while the port is free. The eight marker bits cover the
 first read. Fuse records are merged in parallel with the fuse reads through a
 one-entry buffer, and a read is held only while that buffer is full.
 

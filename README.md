@@ -89,8 +89,9 @@ The repair block:
   blank check, read-back verify and bit retry, SEC-DED records and two commit
   bits blown last, so that a half-programmed word is never loaded.
 - A serial repair chain with an 8-bit marker in both passes, which finds a
-  broken, stuck or wrongly sized chain even at a cold boot, a divided shift
-  rate, and segments that keep their repair through a reset of the block.
+  broken, stuck or wrongly sized chain even at a cold boot, one shift every
+  CHAIN_DIV cycles (1 to 16), and segments that keep their repair through a
+  reset of the block.
 - An automatic boot that merges the chain and the fuses spare by spare, a
   soft repair by chain load, and a programming walk behind an unlock key and
   the chip's `pgm_allow_i`.
@@ -147,10 +148,17 @@ coverage, so `make coverage` only merges what `make test` left behind. The
 uncovered, because the counters slow their long runs two to three times and
 the merged figures are the same without them. The fairness runs of 18 arrays
 share the main system binary. Builds whose runs take seconds compile their C++
-at -O0, the others at -O1. The tests of the 128-array binary run under a make
+at -O0, the others at -O1, each generated file on its own. The testbenches'
+initial-block code is compiled at -O0 in every build
+(dv/common/obm_vl_initial.mk), because Verilator puts each
+testbench's tasks into one coroutine of up to 100,000 lines. Compiled alone,
+the largest of them took GCC 827 CPU seconds at -O1 and 52 at -O0. The runs of
+the main system binary are about a third slower for it (`make test-sys_fair_w8`
+took 97 CPU seconds before and 130 after). The tests of the 128-array binary run under a make
 of their own, with job slots of its own, which starts its runs as soon as the
 binary is built, and every other job runs at a lower priority. A mutant's test
-stops at its first error (`+stop_on_error`). The two 2,000,000-cycle fairness
+stops at its first error (`+stop_on_error`), and every mutant build compiles
+at -O0. The two 2,000,000-cycle fairness
 runs at 128 arrays take about 20 minutes each, so they run in `make regress`
 rather than in `make test`, and a 400,000-cycle run at cap 4 on the same binary
 (`make test-sys128_fair_short`) stays in `make test`.
@@ -238,15 +246,19 @@ fixed seeds:
 | FAIL records taken per cycle, back to back, at the top level | 1 per cycle | 1.0000 (1,000 records in 1,000 cycles), also at one slot | `make test-repair_e2e_rate`, `make test-repair_e2e_rate_slot1` |
 | stall cycles of BEGIN and END back to back, and of dropped records | at most one per BEGIN or END, none for a dropped record | 0 | `make test-repair_ana_stream`, `make test-repair_e2e_stream` |
 | boot, reset release to `repair_ready_o`, 128 memories of the longest segment (49 bits, chain of 6,272 bits), blank fuses, CHAIN_DIV 4, reset fuse timing | fewer than 56,000 cycles | 54,733 cycles | `make test-repair_boot128` |
+| chain shifts within a pass | one every CHAIN_DIV cycles, later only as the specification allows | 1 cycle apart at CHAIN_DIV 1, 2 apart at CHAIN_DIV 2, 4 apart at CHAIN_DIV 4 with 16 late shifts per boot of one cycle each, all next to a one-bit segment | `make test-repair_div1`, `make test-repair_rate`, `make test-repair_image_rate` |
 | boot, 128 memories of mixed geometry from a fuse image with clean, corrected, uncorrectable, uncommitted, invalid and blank words | fewer than 56,000 cycles | 25,821 cycles | `make test-repair_image` |
 | end to end, 8 memories: inject faults, analyze, chain load, retest, program, block reset, retest, cold boot, retest | zero fails on every repairable memory | fails per memory before repair 16, 713, 2,314, 6, 15, 0, 7, 22. Two memories whose first spare was faulty are mended by a second analysis and load, and from then on only the memory reported UNREPAIRABLE fails (15), after the program (12 fuse records), the block reset and the cold boot alike | `make test-repair_e2e_flow` |
 | SEC-DED decoder over every data word | every single-bit error corrected, every double-bit error flagged | proved, abc pdr and k-induction | `make formal` |
 | segment outputs | change only after an update or a reset | proved at five geometries, k-induction and abc pdr | `make formal` |
 | one-line RTL mutants of the repair units (M32 to M46 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 14 caught, 1 proved equivalent with Yosys (M39), none waived | `make mutants` |
 | RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.3 % lines (1,214 of 1,288), 93.6 % branches (409 of 437), 35 of 35 cover points, 30 of 30 checker cover points | `make coverage` |
-| worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +303.9 ps in to register, +1,414.0 ps register to register, +881.6 ps register to output (see known issues) | `make synth-repair` |
+| worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +178.9 ps in to register (`psel_i` through the table arbitration to an analyzer register), +1,318.7 ps register to register, +853.8 ps register to output | `make synth-repair` |
 | worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.6 ps in to register, +25.2 ps register to output | `make synth-repair` |
-| cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,745 cells, 5,358 flops, 6 fakeram7_64x25 macros; analyzer 37,439 cells and 3,918 flops, loader 4,243 and 634, register file 2,395 and 356, fuse controller 1,467 and 219, table 1,140 and 218, chain 61 and 13 | `make synth-repair` |
+| cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,800 cells, 5,184 flops, 6 fakeram7_64x25 macros; analyzer 37,695 cells and 3,918 flops (see known issues), loader 4,639 and 674, register file 2,410 and 356, fuse controller 1,480 and 219, table 524 and 5, chain 52 and 12 | `make synth-repair` |
+| routed repair block, 128 memories, 2 slots, 256 fuse words | every net routed, no router DRC violation | 0 of 29,310 nets unrouted, 0 DRC and 0 antenna violations, 30,538 standard cells and 6 macros on 4,179 um^2 (37 % utilization), measured on the RTL before the chain, loader and table changes of this revision (see known issues) | `make pnr-repair` |
+| worst setup slack, routed repair block, slow corner | 0 ps or more at 2.604 ns | +344.2 ps in to register, +1,254.5 ps register to register, +676.4 ps register to output, +457.2 ps in to out, TNS 0, same RTL | `make pnr-repair` |
+| worst hold slack, routed repair block, fast corner | 0 ps or more | +19.3 ps register to register, +97.8 ps in to register, +133.8 ps register to output, +176.6 ps in to out, TNS 0, same RTL | `make pnr-repair` |
 
 The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 
@@ -276,13 +288,14 @@ cells.
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
-- The `make synth-repair` figures were measured on the RTL before three later changes: RETRY 0 now gives no extra verify round, every chain strobe (capture and update as well as shift) keeps the CHAIN_DIV spacing, and the fuse strobes and supply are gated by the reset. The synthesis was not rerun after them.
-- `make pnr-repair` has not completed a layout. One run at 128 memories and 2 slots (27,591 cells after synthesis) passed placement, clock-tree synthesis and global routing with +63.05 ps worst setup slack and no negative total at the slow corner, and was stopped in detailed routing (6,477 violations left in its first optimization iteration) to free the machine for the timing of the CI runs. No routed, DRC or hold figure of the repair block exists yet, so the layout targets of the repair block are open.
-- A chain shift takes at least four cycles, the round trip of the loader's request and the chain unit's acknowledge. CHAIN_DIV 1 to 3 therefore shift no faster than 4. The specification sets only the minimum spacing, which holds.
-- The table keeps the read data of each of its three users in a hold register (213 flops), although every user takes its row in the cycle of `rvalid`.
+- The `make pnr-repair` layout was built from the RTL as it stood before four later changes: the chain unit's pending register and the loader's shifts in flight (one shift every CHAIN_DIV cycles at every CHAIN_DIV), the table without its read holding registers, and the chain strobes gated by the reset. Every sign-off figure of that layout was met. `make synth-repair` on the final RTL meets setup and hold at 2.604 ns, and its worst setup slack moved from +303.9 ps to +178.9 ps (in to register). The layout was not rerun on the final RTL.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
-- Only the analyzer testbench stops at its first error under `+stop_on_error`. The other repair tests run to their end in a mutant job, which costs a few seconds each.
 - The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
+- The analyzer's flops, counted from the RTL at 8 slots: the sub-analyzers 2,496, each slot's copy of its table row 568, the two front registers of the stream 334, the reduction stage 265, the state stage 63, the result and write registers 83, and control. Reading the row again at END instead of keeping it would save 568 flops for one more table-port cycle per END. Nothing was cut.
+- Only CHAIN_DIV 1 (`make test-repair_div1`), 2 (the small build of `make test-repair_boot`) and 4 (the 128-memory builds) are in the tests. Boots at CHAIN_DIV 3 and 16 were run once in builds outside the test list, so no figure is given for them. The testbench waits at most 200,000 cycles for a boot and applies the 56,000-cycle limit at every CHAIN_DIV, so it cannot run a large build at CHAIN_DIV 16. The mixed 128-memory image was run once at CHAIN_DIV 1 outside the test list, with shifts 1 to 4 cycles apart next to short segments, which is wider than the rule the specification states for CHAIN_DIV 1.
+- The rate check of the flow testbench (`+shift_rate`) excuses any late shift whose bit, or the bit of the shift before, lies in a segment of fewer than four bits, on either side of the chain. That is wider than the specification's rule for the first pass of a boot. The check that `chain_so_o` changes only in a shift cycle at CHAIN_DIV 1 has no negative test.
+- Rules no test checks: the saturation of the repair block's 32-bit counters (the register-file checker asserts it on every increment, but no run reaches it), a command refused with CMD_SLOT_OPEN while a record is still inside the analyzer after its slot has closed, the truncation of image addresses to RB or IB bits, STATUS.SLOTS cycle by cycle, and the exact one-cycle stall when a table-window read goes ahead of a BEGIN or END. The specification gives no latency from STATUS.STATE returning to IDLE to `fs_ready_o` rising.
+- The top does not reject parameters outside their ranges (NUM_MEMS 1 to 128, NUM_SLOTS 1 to 16, FUSE_WORDS a power of two from 16 to 1,024, CHAIN_DIV 1 to 16) at elaboration.
 
 Transparent BIST block:
 
