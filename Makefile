@@ -45,7 +45,7 @@ VL_FLAGS := --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
 # Compile the per-cycle code at -O1 and the run-once code (constructors, initial blocks,
 # coverage point tables) at -O0, which saves a tenth of the compile time. The testbench's
 # initial-block coroutines go to -O0 as well (dv/common/obm_vl_initial.mk), because GCC takes
-# up to fourteen minutes on one of them at -O1.
+# many minutes on the largest of them at -O1.
 VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
             -MAKEFLAGS --file=$(CURDIR)/dv/common/obm_vl_initial.mk \

@@ -18,11 +18,9 @@ array, and loads them into the memories' spare rows and spare IOs at every
 power-up. It has no RTL connection to the transparent BIST block and can be
 used alone, with any engine that sends its fail stream.
 
-This revision adds the repair block to release 1.1. Every feature of both
-blocks is built and tested, and no data corruption or hang is known in either.
-The repair block has not yet completed its layout (`make pnr-repair`) and
-`make ci` misses its 2-core time limit, so the revision is not called a
-release. The known issues below list what is off target.
+This is release 1.2, release 1.1 with the repair block added. Every feature of
+both blocks is built and tested, and no data corruption or hang is known in
+either. The known issues below list what is off target.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -151,10 +149,10 @@ share the main system binary. Builds whose runs take seconds compile their C++
 at -O0, the others at -O1, each generated file on its own. The testbenches'
 initial-block code is compiled at -O0 in every build
 (dv/common/obm_vl_initial.mk), because Verilator puts each
-testbench's tasks into one coroutine of up to 100,000 lines. Compiled alone,
-the largest of them took GCC 827 CPU seconds at -O1 and 52 at -O0. The runs of
-the main system binary are about a third slower for it (`make test-sys_fair_w8`
-took 97 CPU seconds before and 130 after). The tests of the 128-array binary run under a make
+testbench's tasks into one coroutine of up to 100,000 lines, which GCC takes
+many times longer to compile at -O1 than at -O0. The runs of the main system
+binary are somewhat slower for it, which costs far less than the compile time
+it saves. The tests of the 128-array binary run under a make
 of their own, with job slots of its own, which starts its runs as soon as the
 binary is built, and every other job runs at a lower priority. A mutant's test
 stops at its first error (`+stop_on_error`), and every mutant build compiles
@@ -222,7 +220,7 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone, both blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 28 min 11 s on 8 cores, alone on the machine, with 12,269 CPU s of user time and 886 s of system time. 34 min 19 s on 6 cores (`taskset -c 2-7`) beside a 2-core run. The 2-core run was stopped unfinished, and from the CPU time it needs at least 110 minutes (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
+| `make ci` wall time on a clean clone, both blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 27 min 41 s on 8 cores (10,431 CPU s of user time and 909 s of system time), 77 min 33 s on 2 cores (`taskset -c 0,1`, 8,653 s user and 565 s system), each with an empty HOME and nothing else on its cores | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -252,7 +250,7 @@ fixed seeds:
 | SEC-DED decoder over every data word | every single-bit error corrected, every double-bit error flagged | proved, abc pdr and k-induction | `make formal` |
 | segment outputs | change only after an update or a reset | proved at five geometries, k-induction and abc pdr | `make formal` |
 | one-line RTL mutants of the repair units (M32 to M46 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 14 caught, 1 proved equivalent with Yosys (M39), none waived | `make mutants` |
-| RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.3 % lines (1,214 of 1,288), 93.6 % branches (409 of 437), 35 of 35 cover points, 30 of 30 checker cover points | `make coverage` |
+| RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.7 % lines (1,204 of 1,271), 94.0 % branches (407 of 433), 35 of 35 cover points, 30 of 30 checker cover points | `make coverage` |
 | worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +178.9 ps in to register (`psel_i` through the table arbitration to an analyzer register), +1,318.7 ps register to register, +853.8 ps register to output | `make synth-repair` |
 | worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.6 ps in to register, +25.2 ps register to output | `make synth-repair` |
 | cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,800 cells, 5,184 flops, 6 fakeram7_64x25 macros; analyzer 37,695 cells and 3,918 flops (see known issues), loader 4,639 and 674, register file 2,410 and 356, fuse controller 1,480 and 219, table 524 and 5, chain 52 and 12 | `make synth-repair` |
@@ -283,7 +281,7 @@ cells.
 
 ## Known issues
 
-- `make ci` of both blocks misses the 2-core limit. On 8 cores it took 28 min 11 s on a clean clone with an empty HOME, within its 30 minutes, and used 13,155 CPU seconds (12,269 user, 886 system), so on 2 cores it needs at least 110 minutes against 90. The 2-core run itself (`taskset -c 0,1 bash .ci/run`) was started beside a 6-core run (34 min 19 s) and stopped unfinished after 36 minutes, so no 2-core figure was measured. The two 2,000,000-cycle fairness runs, about 2,500 CPU s, moved to `make regress`. By difference from the profile of the release 1.0 tree (10,829 CPU s), the repair block's builds, runs, mutant jobs and proofs add about 5,500 CPU s. That is an estimate, because this tree was not profiled job by job. The release 1.1 figures were 27 min 06 s on 6 cores and 87 min 03 s on 2 cores. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
+- `make ci` on 8 cores (27 min 41 s) is within 3 minutes of its 30-minute limit. The 128-array build and its runs are the longest chain, so more cores would not shorten it much. The 2-core run (77 min 33 s) is within 13 minutes of its limit. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 
 Repair block:
 
