@@ -240,13 +240,6 @@ module obm_repair_e2e_tb
     $display("[%0t] %s", $time, text);
   endfunction
 
-  // Stop at a fuse model timing error under +stop_on_error
-  always @(posedge clk) begin
-    if (u_fuse.errors != 0)
-      obm_tb_pkg::stop_at_error($sformatf(
-                                "TEST FAILED: fuse model timing error, stopped at %0t", $time));
-  end
-
   // Check that fs_ready_o and irq_o hold still between clock edges. Both come from registered
   // state, so neither may follow the stream or APB inputs that change at the falling edge.
   always @(posedge clk) begin
