@@ -56,6 +56,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Hold repair margin (ps), as the main block's layout. The register-to-macro write data
-# paths of the table start with a few ps of hold slack, and routed wires can take more.
-export HOLD_SLACK_MARGIN = 25
+# Hold repair margin (ps). The register-to-macro write data and address paths of the table
+# start with a few ps of hold slack, and detailed routing took 35 ps more from them than
+# global routing had estimated at a 25 ps margin, so the margin covers that drift.
+export HOLD_SLACK_MARGIN = 60
