@@ -207,8 +207,9 @@ DEAD_PRE cycles with ``scan_en_o`` low, then in RESET: RESET_CYCLES cycles with
 ``cut_rst_no`` low and ``cut_clk_en_o`` high, and SETTLE cycles with
 ``cut_rst_no`` still low, ``test_mode_o`` low and ``cut_clk_en_o`` high. In the
 next cycle every core-side output is back at its mission value, and the session
-is in RELEASE. ``chain_si_o`` is zero in every cycle that is not part of a
-shift of a pattern's load.
+is in RELEASE. ``chain_si_o`` is zero in RESET, in RELEASE and outside a
+session. In the other cycles of SETTLE, LOOP and STOP that are not part of a
+load's shift its value has no meaning.
 
 A pattern takes ``T = (I + SHIFT_LEN) x SHIFT_DIV + DEAD_PRE + CAPTURE +
 DEAD_POST`` cycles, with ``I = 0`` in pseudo-random mode and ``I =

@@ -1,22 +1,21 @@
 // Session to sequencer: the core-side sequence of one session
 
 interface obm_lbist_seq_if;
+  import obm_lbist_pkg::*;
 
-  // Session to sequencer, one-cycle strobes. Stop and lost are sampled like an abort: the
-  // sequencer leaves the loop from the next cycle.
-  logic go;
-  logic stop;
-  logic lost;
+  // Session to sequencer, one-cycle strobes. Go is the cycle that takes the acknowledge.
+  // Stop and lost are sampled like an abort: the sequence changes from the next cycle.
+  logic       go;
+  logic       stop;
+  logic       lost;
 
-  // Sequencer to session, one-cycle strobes
-  logic applied;
-  logic checkpoint;
-  logic finished;
+  // Sequencer to session, one-cycle strobes. Finished is the last cycle before RELEASE.
+  logic       applied;
+  logic       checkpoint;
+  logic       finished;
 
-  // Sequencer state: the pattern loop runs (final unload included), or the sequence is
-  // past the loop and an abort no longer changes it
-  logic in_loop;
-  logic ending;
+  // Sequencer phase: SETTLE, LOOP, STOP or RESET while it runs, IDLE otherwise
+  obl_phase_e phase;
 
   modport session(
       output go,
@@ -25,8 +24,7 @@ interface obm_lbist_seq_if;
       input applied,
       input checkpoint,
       input finished,
-      input in_loop,
-      input ending
+      input phase
   );
 
   modport seq(
@@ -36,7 +34,6 @@ interface obm_lbist_seq_if;
       output applied,
       output checkpoint,
       output finished,
-      output in_loop,
-      output ending
+      output phase
   );
 endinterface
