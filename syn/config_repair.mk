@@ -58,5 +58,6 @@ export PLACE_DENSITY     = 0.55
 
 # Hold repair margin (ps). The register-to-macro write data and address paths of the table
 # start with a few ps of hold slack, and detailed routing took 35 ps more from them than
-# global routing had estimated at a 25 ps margin, so the margin covers that drift.
-export HOLD_SLACK_MARGIN = 60
+# global routing had estimated at a 25 ps margin, so the margin covers that drift. At 60 ps
+# the clock-tree step reached the resizer's buffer limit with 5,443 hold buffers.
+export HOLD_SLACK_MARGIN = 40
