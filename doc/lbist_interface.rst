@@ -80,7 +80,8 @@ pd_ready_o     out  1           pattern stream word taken when valid and ready a
 pd_data_i      in   32          pattern stream word
 =============  ===  ==========  ==================================================================
 
-Every output is driven from a register. ``pd_ready_o`` and ``pready_o`` never
+Every output is driven from a register, and the four named below are also
+gated by ``rst_ni``. ``pd_ready_o`` and ``pready_o`` never
 depend on ``pd_valid_i`` or ``psel_i`` in the same cycle. At DET_EN = 0 the
 stream ports are present, ``pd_ready_o`` is 0 and the other two are unused.
 
@@ -118,9 +119,12 @@ scan_en_o      0
 chain_si_o     0
 =============  =============
 
-This holds in every cycle of a block reset and in the cycle after it. A block
-reset in the middle of a session therefore hands the core back at once, with
-its flops holding test data. When ``cut_req_o`` falls without ``done_o``
+In a block reset every core-side output takes its mission value at the first
+rising edge of ``clk_i`` and holds it through the reset and the cycle after it.
+``scan_en_o``, ``cut_clk_en_o``, ``test_mode_o`` and ``cut_rst_no`` are also
+forced by ``rst_ni`` directly, so they hold their mission values from the
+first cycle of the reset. A block reset in the middle of a session therefore
+hands the core back at once, with its flops holding test data. When ``cut_req_o`` falls without ``done_o``
 rising, the system must reset the core.
 
 Session sequence
@@ -455,11 +459,16 @@ Stream rate
 ~~~~~~~~~~~
 
 A record is ``1 + M' + D`` words, with ``M'`` = M when it carries a mask and 0
-otherwise. No step waits when both of these hold:
+otherwise. With ``G = DEAD_PRE + CAPTURE + DEAD_POST``, no step waits when all
+of these hold:
 
 * the source can offer the words of record ``k`` at one word per cycle from the
   first cycle of the load of pattern ``k - 1`` (from the first REQUEST cycle
   for record 0), which averages one record per pattern period,
+* a record is no longer than a pattern at SHIFT_DIV 1, ``1 + M' + D <=
+  INIT_STEPS + SHIFT_LEN + G``,
+* ``SHIFT_LEN + G >= M + 4``, so the header and mask words of the next record
+  fit behind the data of the current one,
 * SETTLE is at least ``M + 4``.
 
 A source slower than this lengthens a pattern by the cycles its steps wait, and
@@ -570,9 +579,8 @@ Resets
 ------
 
 ``rst_ni`` resets every register, counter and state of the block to the values
-above, whatever the phase. Every core-side output is at its mission value in
-every cycle of the reset and in the cycle after it, ``cut_req_o`` falls without
-``done_o``, and the system must reset the core and lower ``cut_ack_i`` before
+above, whatever the phase. The core-side outputs return to their mission values
+as given under Mission values, ``cut_req_o`` falls without ``done_o``, and the system must reset the core and lower ``cut_ack_i`` before
 the next session can take the core. No port accepts a transfer while the block
 is in reset: ``pready_o`` and ``pd_ready_o`` are low.
 
