@@ -1,4 +1,4 @@
-# Wrapper and repair block proofs
+# Wrapper, repair block and logic BIST block proofs
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -11,11 +11,14 @@ WRAPPER_TASKS := prove_forced prove_unforced prove_odd prove_refusal pdr_forced 
 SECDED_TASKS  := secded_prove secded_pdr
 SEGMENT_TASKS := segment_d64 segment_d64_pdr segment_rows segment_ios segment_none segment_wide \
                  segment_cover
-TASKS         := $(WRAPPER_TASKS) $(SECDED_TASKS) $(SEGMENT_TASKS)
+LBIST_TASKS   := lbist_safety lbist_safety_pr lbist_safety_pdr lbist_safety_wide \
+                 lbist_safety_wide_pdr lbist_safety_cover
+TASKS         := $(WRAPPER_TASKS) $(SECDED_TASKS) $(SEGMENT_TASKS) $(LBIST_TASKS)
 
 $(WRAPPER_TASKS): SBY_FILE := obm_wrapper.sby
 $(SECDED_TASKS):  SBY_FILE := obm_repair_secded.sby
 $(SEGMENT_TASKS): SBY_FILE := obm_repair_segment.sby
+$(LBIST_TASKS):   SBY_FILE := obm_lbist_safety.sby
 
 .PHONY: all tools-check $(TASKS)
 
