@@ -100,8 +100,10 @@ pulse, so the bit that it takes is the one that leaves the chain.
 Scan enable may reach the core's far flops some cycles late. The block never
 gives a pulse within DEAD_POST cycles after ``scan_en_o`` rises or within
 DEAD_PRE cycles after it falls: the cycle in which it changes and the next
-DEAD_POST - 1 or DEAD_PRE - 1 cycles are without a pulse. You choose DEAD_PRE
-and DEAD_POST at least as large as the core's scan-enable delay.
+DEAD_POST - 1 or DEAD_PRE - 1 cycles are without a pulse. The rule applies to
+the latest change only, so after a rise that an abort follows at once, the
+DEAD_PRE cycles after the fall decide. You choose DEAD_PRE and DEAD_POST at
+least as large as the core's scan-enable delay.
 
 Mission values
 ~~~~~~~~~~~~~~
@@ -451,9 +453,12 @@ as an abort in the cycle after it is taken.
 A step that finds fewer than NUM_INPUTS channel bits waits, with
 ``scan_en_o`` unchanged and no pulse, and the rest of the pattern follows when
 the bits are there. Only init steps and load shifts wait. A capture, a gap and
-the final unload never wait. When one step has waited STREAM_TIMEOUT cycles (0
-disables it), the starved step is sampled as an abort in its last waiting
-cycle.
+the final unload never wait. A step waits in every cycle in which it is due and
+its bits are not there, starting with the cycle in which it would have been
+issued (the cycle before its first cycle), and each such cycle moves the rest
+of the session one cycle later. When one step has waited STREAM_TIMEOUT cycles
+(0 disables it), the starved step is sampled as an abort in its last waiting
+cycle, the STREAM_TIMEOUT-th.
 
 Stream rate
 ~~~~~~~~~~~
@@ -591,7 +596,8 @@ When requests meet
 Requests in one cycle                           Outcome
 ==============================================  ==================================================
 ``start_i`` rise and the CTRL.START strobe      one session starts
-start in a cycle where a session runs           ignored, also in the cycle of the session's end
+start in a cycle where a session runs           ignored, also in the last RELEASE cycle. A start
+                                                in the cycle in which ``done_o`` rises is taken.
 a configuration write completing in the start   the write is taken and the session uses it
 cycle
 configuration write in CHECK or later           PSLVERR, nothing changes
