@@ -39,6 +39,16 @@ REPAIR_OPTIONS := default \
                   -GNUM_MEMS=1 \
                   -GNUM_MEMS=128
 
+# Logic BIST block lists and its build options for lint and elab
+LBIST_F       := rtl/obm_lbist.f
+LBIST_CHK_F   := rtl/obm_lbist_chk.f
+LBIST_VLT     := rtl/obm_lbist_lint.vlt
+LBIST_TOP     := obm_lbist_top
+LBIST_OPTIONS := default \
+                 -GNUM_CHAINS=1 \
+                 -GNUM_CHAINS=512 \
+                 -GDET_EN=0
+
 SIM_VLT  := dv/common/obm_sim.vlt
 VL_FLAGS := --assert --x-initial unique --x-assign unique -Wall -Wno-fatal \
             rtl/lint.vlt $(SIM_VLT)
@@ -104,16 +114,18 @@ for opt in $(2); do \
 done
 endef
 
-# Lint: both blocks on every build option
+# Lint: every block on every build option
 lint: tools-check
 	@$(call obm_lint_top,$(TOP),$(BUILD_OPTIONS),rtl/lint.vlt,$(RTL_F),$(CHK_F))
 	@$(call obm_lint_top,$(REPAIR_TOP),$(REPAIR_OPTIONS),$(REPAIR_VLT),$(REPAIR_F),$(REPAIR_CHK_F))
+	@$(call obm_lint_top,$(LBIST_TOP),$(LBIST_OPTIONS),$(LBIST_VLT),$(LBIST_F),$(LBIST_CHK_F))
 
 # Elab: Yosys reads each block whole
 elab: tools-check
 	@mkdir -p $(BUILD)/elab
 	@$(call obm_elab_top,$(TOP),$(BUILD_OPTIONS),$(RTL_F),$(BUILD)/elab/yosys.log)
 	@$(call obm_elab_top,$(REPAIR_TOP),$(REPAIR_OPTIONS),$(REPAIR_F),$(BUILD)/elab/yosys_repair.log)
+	@$(call obm_elab_top,$(LBIST_TOP),$(LBIST_OPTIONS),$(LBIST_F),$(BUILD)/elab/yosys_lbist.log)
 
 # Test: every testbench registered by a dv/*/test.mk fragment
 # A test that reads the whole design list also gets the bound checkers. A covered build
@@ -125,8 +137,9 @@ elab: tools-check
 define obm_run
 TESTS += $(1)
 TEST_BINARY_$(1) := $(2)
-COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter repair%,$(1)),,$(1)))
+COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter repair% lbist%,$(1)),,$(1)))
 REPAIR_COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter repair%,$(1)),$(1)))
+LBIST_COVERAGE_TESTS += $$(if $$(filter $(2),$$(COVERED_BINARIES)),$$(if $$(filter lbist%,$(1)),$(1)))
 test-$(1): $(2)
 	@mkdir -p $(BUILD)/$(1)
 	@rm -f $(BUILD)/$(1)/coverage.dat
@@ -159,13 +172,16 @@ include dv/coverage/coverage.mk
 
 # Coverage: merge the data files that the covered runs wrote
 .PHONY: coverage
-coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS) $(REPAIR_COVERAGE_TESTS))
+coverage: tools-check $(addprefix test-,$(COVERAGE_TESTS) $(REPAIR_COVERAGE_TESTS) $(LBIST_COVERAGE_TESTS))
 	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
 	  --cover dv/coverage/obm_cover.sv --target 90 $(COVERAGE_TESTS)
 	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
 	  --cover dv/coverage/obm_repair_cover.sv --target 90 --lists rtl/obm_repair.f \
 	  rtl/obm_ram_generic.f --checkers rtl/obm_repair_chk.f --out coverage_repair \
 	  --prefix repair_ $(REPAIR_COVERAGE_TESTS)
+	@python3 scripts/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt \
+	  --cover dv/coverage/obm_lbist_cover.sv --target 90 --lists rtl/obm_lbist.f \
+	  --checkers rtl/obm_lbist_chk.f --out coverage_lbist --prefix lbist_ $(LBIST_COVERAGE_TESTS)
 
 # Start the longest chains of build and run first, so that make -j2 ends on short jobs.
 # Make starts a run only on a later pass over the goals than the pass that started its
