@@ -230,7 +230,9 @@ RELEASE cycle is cycle CYCLES of the session, and the register CYCLES reads
 that number. For example a pseudo-random session with SHIFT_LEN 1,024,
 SHIFT_DIV 1, DEAD_PRE 2, CAPTURE 2 and DEAD_POST 2 has T = 1,030.
 
-A pattern counts in APPLIED once its last capture pulse has been given.
+A pattern counts in APPLIED once its last capture pulse has been given, also
+when that pulse is in the cycle in which an abort is sampled. ``scan_en_o`` is
+low in STOP, RESET and RELEASE.
 
 Checkpoints
 ~~~~~~~~~~~
@@ -297,7 +299,7 @@ RESET           RELEASE in the next cycle
 A stream error (a header mismatch or a starved step, below) is sampled as an
 abort in the cycle given below and ends the session with STREAM_ERROR. No
 checkpoint is compared after a cycle in which an abort, a lost acknowledge or a
-stream error is sampled.
+stream error is sampled. A compare due in that very cycle is still made.
 
 When several of these meet, the result is the first cause in time. In one
 cycle the order is acknowledge lost, abort, stream error, then a failing
@@ -361,8 +363,9 @@ Phase shifter
 Chain ``c`` is fed ``PS_c(r) = r[t0] XOR r[t1] XOR r[t2]`` for its three taps.
 The taps depend on W and ``c`` only. They are drawn for ``c`` = 0 to 511 in
 order from the xorshift32 sequence ``s ^= s << 13; s ^= s >> 17; s ^= s << 5``
-(32-bit arithmetic), with ``s`` starting at ``0x9E3779B9 XOR W``. A triple takes
-the next values of ``s mod W`` in order, skipping a value already in the
+(32-bit arithmetic), with ``s`` starting at ``0x9E3779B9 XOR W`` and stepped
+before each value is taken. A triple takes the next values of ``s mod W`` in
+order, skipping a value already in the
 triple. A triple is dropped, and the next one drawn, when the chain's sequence
 would be that of an earlier chain shifted by fewer than 4,096 steps either way:
 with ``v`` the taps as a row vector and ``A`` the ring step, that is when ``v
@@ -411,8 +414,9 @@ change from session to session. The mask of every unload must cover every
 chain that holds an unknown source. With CAPTURE above 1, an unknown value
 captured on one pulse reaches other flops on the later pulses, so the mask must
 also cover every chain that holds a flop that an unknown source reaches through
-the core's capture logic within CAPTURE - 1 pulses. A flop reached in one
-pulse is one whose captured value depends on the unknown source's value.
+the core's capture logic within CAPTURE - 1 pulses. A flop is reached in one
+pulse when the source is an input of its capture logic, whether or not the
+value can change the flop's value.
 
 Pattern stream
 --------------
