@@ -99,14 +99,16 @@ unload       with take, in a compacted       MISR enable set for the next cycle
              unload
 mask_next    ``e + 1`` after every load      active mask <= queue head or MASK
 checkpoint   ``e + 2`` after a checkpoint's  MISR shown on ``sig.misr``, then cleared
-             last unload
+             last unload, and the go cycle
 want         a due step without channel      stream counts the wait
              bits
 ===========  ==============================  ======================================
 
 Here ``t`` is the first cycle of a shift and ``e`` the cycle of the last shift
-pulse of a load or of the final unload. The strobes of the go cycle (seed and
-the first clear) follow ``seq.go`` directly. ``step``, ``load`` and ``want``
+pulse of a load or of the final unload. The strobes of the go cycle (seed, the
+first clear, and a checkpoint strobe without ``seq.checkpoint``, which clears
+the MISR that an earlier stopped session may have left behind) follow
+``seq.go`` directly. ``step``, ``load`` and ``want``
 are also combinational, because they depend on ``chan.valid`` in the cycle
 they are given, and they come from registered state and the stream's
 registered valid flag.
@@ -370,11 +372,3 @@ total               3,450
 The EXP_SIG table and the mask queue hold 30 % of the total and grow with
 NUM_SIGS x MISR_W and 2 x NUM_CHAINS. Each further 64 chains add about 480
 flops across MASK, the queue, the FIFO, the compactor and ``chain_si_o``.
-
-Known issues
-------------
-
-* The compactor's MISR is cleared only by a checkpoint. After a session that
-  stopped between checkpoints, the next session starts from the old MISR value
-  and fails its first checkpoint. The sequencer should also give
-  ``step.checkpoint`` (without ``seq.checkpoint``) in the go cycle.

@@ -323,11 +323,12 @@ STREAM_ERROR    7      a header mismatch or a starved step
 ==============  =====  ===========================================================
 
 In the cycle after the session ends, ``done_o`` rises, ``pass_o`` is set when
-the result is PASSED, STATUS.RESULT shows the result, IRQ_STATUS bit
-``result - 1`` is set, SESSIONS adds 1, FAILS adds 1 on FAILED and ABORTS adds
-1 on ABORTED. ``done_o`` and ``pass_o`` fall, and STATUS.RESULT returns to
-NONE, in the CHECK cycle of the next session. APPLIED, CYCLES, CHECKPOINTS and FAIL_SIG are cleared in CHECK and
-count while the session runs. CYCLES is 0 for a session that never reached
+the result is PASSED, and STATUS.DONE, STATUS.PASS and STATUS.RESULT show the
+same. One cycle later IRQ_STATUS bit ``result - 1`` is set and ``irq_o``
+follows it, SESSIONS adds 1, FAILS adds 1 on FAILED and ABORTS adds 1 on
+ABORTED. ``done_o`` and ``pass_o`` fall, and STATUS.RESULT returns to NONE, in
+the CHECK cycle of the next session. APPLIED, CYCLES, CHECKPOINTS and FAIL_SIG
+are cleared in CHECK and count while the session runs. CYCLES is 0 for a session that never reached
 SETTLE.
 
 Decompressor
