@@ -323,3 +323,82 @@ RTL was written. The tests named below are make targets of the repair block
      - The specification states a reset as an aborted pulse whose bit may or
        may not blow. The word stays uncommitted and is never loaded.
      - repair_abort, repair_e2e_abort.
+
+Logic BIST block
+----------------
+
+The plan of the logic BIST block was reviewed in the same way before its RTL
+was written. The tests named below are make targets of the block
+(``make test-<name>``). Whether each passes is stated in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LDR-1
+     - In a deterministic session the final unload steps the ring, and every
+       step wants channel bits, but no record follows the last pattern. The
+       unload waits until the stream timeout, the last checkpoint is never
+       compared, and with no timeout the session hangs.
+     - high
+     - The final unload shifts zeros in and the ring does not step, in both
+       modes. The cycle formula and the reference model follow.
+     - lbist_ldr1 (the source stops at the last word of the last record),
+       lbist_det_pass.
+   * - LDR-2
+     - Records k and k+1 both carry masks. Mask k waits in a single staged
+       register until the unload of k, mask k+1 waits at the head of an
+       in-order FIFO, and the init data of pattern k+1 is behind it, so
+       nothing moves. Even at the earliest safe move each load stalls by
+       about 12 cycles at 512 chains, and the stated source rate left out
+       header and mask words.
+     - high
+     - Words are parsed on arrival. Mask words go to a two-entry queue behind
+       the active register and data words to a FIFO of M + 4 words. The move
+       to the active register follows the delayed MISR enable. The source
+       rate is one record of 1 + M + D words per pattern period.
+     - lbist_ldr2 (64 chains), lbist_c512_mask (512 chains), lbist_t_rate
+       and lbist_t_rate512 (no step waits, pattern period against the
+       formula).
+   * - LDR-3
+     - Scan enable reaches the far flops three cycles late. At the end, or
+       after an abort in mid-load, the reset phase clocks the core in the
+       next cycle, so far flops shift instead of resetting and the core is
+       given back holding test data. At the start, scan enable rises with
+       the first shift, so the first load takes mission-dependent values at
+       SHIFT_DIV 1 and the first signature fails at random.
+     - high
+     - Scan enable rises in SETTLE, and SETTLE must be at least DEAD_POST.
+       An end or an abort lowers scan enable and waits DEAD_PRE cycles
+       before the reset phase. Test mode falls while the core's reset is
+       held, and the reset is released after SETTLE.
+     - lbist_ldr3 (scan-enable delay in the core model, an abort in every
+       phase, the core's reset state checked at every session end), the
+       mission-safety proofs of ``make formal``.
+   * - LDR-4
+     - CAPTURE 2 with an unknown source in masked chain 3 that feeds a flop
+       of unmasked chain 7. Pulse 1 captures a random value, pulse 2 carries
+       it into chain 7, and the signature changes from session to session.
+     - high
+     - The mask rule covers every chain that holds an unknown source or a
+       flop that one reaches within CAPTURE - 1 pulses. The reference model
+       computes that set from the core model.
+     - lbist_ldr4, lbist_t_clean1 and lbist_t_clean2 (100 fault-free
+       sessions each), lbist_t_unmasked.
+   * - LDR-5
+     - ACK_TIMEOUT expires, the request is withdrawn, and the system raises
+       the acknowledge late. A new start finds the acknowledge already high
+       and shifts the core, while the system has meanwhile returned the core
+       to service.
+     - high
+     - A four-phase handshake: the request rises only after a cycle with the
+       acknowledge low, and a session ends only after the acknowledge has
+       fallen.
+     - lbist_ldr5 (a late acknowledge after a timeout, followed at once by a
+       new start), the handshake proof of ``make formal``.

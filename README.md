@@ -18,9 +18,18 @@ array, and loads them into the memories' spare rows and spare IOs at every
 power-up. It has no RTL connection to the transparent BIST block and can be
 used alone, with any engine that sends its fail stream.
 
-This is release 1.2, release 1.1 with the repair block added. Every feature of
-both blocks is built and tested, and no data corruption or hang is known in
-either. The known issues below list what is off target.
+The second companion is a logic BIST controller with scan compression. It
+takes one processor core from the system between its mission tasks, loads the
+core's scan chains from a ring generator through a phase shifter, gives
+capture pulses at speed, compacts the responses into a MISR, compares a
+signature at every checkpoint and hands the core back after a reset. Its
+patterns are pseudo-random from a seed, or deterministic top-up patterns that
+arrive compressed on a 32-bit stream. It too is usable alone.
+
+This revision is release 1.2 with the logic BIST block added. The logic BIST
+block is not yet a release: its synthesis, layout, gate-level runs and
+coverage closure are still to come (see the known issues). The transparent
+BIST and repair blocks are unchanged from release 1.2 in their RTL.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -99,6 +108,68 @@ The repair block's specification is
 [doc/repair_design.rst](doc/repair_design.rst). Software uses
 [sw/obm_repair_regs.h](sw/obm_repair_regs.h).
 
+The logic BIST block:
+
+```
+   APB4 ──► obm_lbist_apb ──► obm_lbist_session ──► cut_req_o / cut_ack_i
+  irq_o ◄──┘ (config, sigs)        │  start, abort, result, compare
+  start_i, abort_i ────────────────┤
+  done_o, pass_o ◄─────────────────┤
+                                   ▼
+  pattern stream ──► obm_lbist_stream ──► obm_lbist_seq ──► scan_en_o, cut_clk_en_o,
+  (valid/ready)     (header, mask queue,  (shift, dead,       test_mode_o, cut_rst_no
+                     FIFO, unpacking)      capture, reset)
+                        │ channel bits        │ step strobes
+                        ▼                     ▼
+                   obm_lbist_decomp ──► chain_si_o[NUM_CHAINS-1:0] ──► core under test
+                   (ring, injectors,                                        │
+                    phase shifter)                                          │
+                   obm_lbist_compact ◄── chain_so_i[NUM_CHAINS-1:0] ◄───────┘
+                   (mask, XOR groups, MISR) ──► signature to obm_lbist_session
+```
+
+Its features:
+
+- 1 to 512 scan chains of unequal lengths up to 4,096 flops, one shift every
+  SHIFT_DIV cycles (1 to 16), 1 to 4 capture pulses at speed, and DEAD_PRE and
+  DEAD_POST cycles with the core's clock stopped around every change of scan
+  enable, at the session's edges too.
+- A ring generator and a MISR of 32, 64, 96 or 128 bits on primitive
+  pentanomials, three ring taps per chain from a generated table whose
+  generator checks that no two chains see the same sequence within 4,096
+  steps, and an XOR space compactor for more chains than MISR inputs.
+- Checkpoints every INTERVAL patterns and after the final unload, each against
+  its own expected signature (up to 16), with the first failing checkpoint,
+  its signature and the failing count kept, and STOP_ON_FAIL.
+- Deterministic mode: records of a header, an optional per-pattern chain mask
+  and packed channel bits, parsed on arrival into a two-entry mask queue and a
+  data FIFO, so a source at one record per pattern period never stalls a load.
+  A slow source lengthens the pattern and loses nothing, and a stalled stream
+  ends the session after STREAM_TIMEOUT cycles.
+- A four-phase request and acknowledge with the system, an acknowledge
+  time-out, abort by pin or register in any phase, acknowledge loss, and a
+  reset phase that hands the core back in its reset state.
+- Reset values of every configuration register from parameters, so that
+  `start_i` alone runs a power-on self test.
+- DET_EN = 0 removes the stream unit.
+
+### Using the logic BIST block
+
+You build `obm_lbist_top` from rtl/obm_lbist.f, with rtl/obm_lbist_chk.f for
+the bound checkers. No file of the other two blocks is needed. You connect the
+core's chain inputs and outputs to `chain_si_o` and `chain_so_i`, its clock
+gate enable to `cut_clk_en_o`, its scan enable tree to `scan_en_o`, its test
+points to `test_mode_o` and its reset to `cut_rst_no`, and the system's
+request and acknowledge to `cut_req_o` and `cut_ack_i`. Set SHIFT_LEN to the
+longest chain, DEAD_PRE and DEAD_POST to at least the scan-enable delay, and
+the static mask by the specification's rule for unknown sources. For a
+power-on self test you give DEFAULT_SIGS and DEFAULT_MASK the signatures and
+mask of your core and tie `start_i` to the system's test request.
+
+The specification is [doc/lbist_interface.rst](doc/lbist_interface.rst) and
+the microarchitecture [doc/lbist_design.rst](doc/lbist_design.rst). Software
+uses [sw/obm_lbist_regs.h](sw/obm_lbist_regs.h).
+
 ### Using the repair block
 
 You build `obm_repair_top` from rtl/obm_repair.f and a RAM list
@@ -132,11 +203,11 @@ It runs these targets, which you can also run alone:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `obm_top`, default build and each build option at 0 (waivers in rtl/lint.vlt, each with its reason), and on `obm_repair_top` at its defaults and at 1 and 128 memories (waivers in rtl/obm_repair_lint.vlt) |
-| `make test` | every self-checking unit and top-level test of both blocks, fixed seeds, random initial state, assertions on, from 1 to 128 arrays or memories |
+| `make lint` | Verilator `-Wall` and slang on `obm_top`, default build and each build option at 0 (waivers in rtl/lint.vlt, each with its reason), on `obm_repair_top` at its defaults and at 1 and 128 memories (waivers in rtl/obm_repair_lint.vlt), and on `obm_lbist_top` at its defaults, at 1 and 512 chains and at DET_EN = 0 (waivers in rtl/obm_lbist_lint.vlt) |
+| `make test` | every self-checking unit and top-level test of the three blocks, fixed seeds, random initial state, assertions on, from 1 to 128 arrays or memories and 1 to 512 chains |
 | `make test-<name>` | one test, for example `make test-wrapper` |
 | `make elab` | Yosys reads each block on every build option and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits, of the repair block's SEC-DED code over every data word, and of its segment (the active stage changes only on update) at five geometries |
+| `make formal` | SymbiYosys proofs of the wrapper invariants at 8 words of 4 bits, of the repair block's SEC-DED code over every data word, of its segment (the active stage changes only on update) at five geometries, and of the logic BIST block's mission safety on its session and sequencer |
 | `make coverage` | merges the line, branch and cover-point data that the test runs wrote, against the exclusions in dv/coverage/exclusions.txt, and fails on a test-plan or checker cover point that is never reached, once for each block |
 | `make mutants` | applies each one-line mutant of dv/mutants/mutants.tsv (deliberate test bugs) to a copy of the tree and runs the test that must catch it, or proves it equivalent with its Yosys script in dv/mutants/equiv |
 
@@ -176,13 +247,16 @@ Outside the continuous integration (FLOW_HOME must point at the OpenROAD flow):
 | `make synth-repair` | ASAP7 synthesis of the repair block at 128 memories of mixed geometry, 8 slots and 256 fuse words, its timing by path group, and cells and flops per unit |
 | `make pnr-repair` | the stock OpenROAD flow on the same repair configuration with 2 analysis slots, which keeps it under 40,000 cells, its timing at both corners and the sign-off table |
 | `make pnr-repair-report` | the sign-off table of the repair layout already built |
+| `make gl-test-repair` | one top-level test of the repair block (cold boot from a fuse image, analysis, chain loads, retests, program, cold boot) on the RTL of its layout build and then on its netlist |
+| `make gl-reset-repair` | the repair layout netlist started from X in Icarus, both resets held, every control output known after release, `repair_ready_o` low until the boot ends, and an APB read in the first cycle after reset |
 
-The gate-level targets take the routed netlist of `make pnr` when there is one
-and the synthesized netlist otherwise, and print which. `NETLIST=<file>`
-chooses another.
+The gate-level targets take the routed netlist of `make pnr` (or `make
+pnr-repair`) when there is one and the synthesized netlist otherwise, and print
+which. `NETLIST=<file>` chooses another.
 
 File lists: rtl/obm.f is the design, rtl/obm_chk.f the bound checkers,
 rtl/obm_repair.f and rtl/obm_repair_chk.f the same for the repair block,
+rtl/obm_lbist.f and rtl/obm_lbist_chk.f for the logic BIST block,
 rtl/obm_ram_generic.f the generic RAM model and syn/obm_ram_asap7.f the ASAP7
 RAM mapping with the project's own simulation models of the fakeram7 macros.
 
@@ -254,9 +328,11 @@ fixed seeds:
 | worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +178.9 ps in to register (`psel_i` through the table arbitration to an analyzer register), +1,318.7 ps register to register, +853.8 ps register to output | `make synth-repair` |
 | worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.6 ps in to register, +25.2 ps register to output | `make synth-repair` |
 | cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,800 cells, 5,184 flops, 6 fakeram7_64x25 macros; analyzer 37,695 cells and 3,918 flops (see known issues), loader 4,639 and 674, register file 2,410 and 356, fuse controller 1,480 and 219, table 524 and 5, chain 52 and 12 | `make synth-repair` |
-| routed repair block, 128 memories, 2 slots, 256 fuse words | every net routed, no router DRC violation | 0 of 28,706 nets unrouted, 0 DRC and 0 antenna violations, 29,895 standard cells and 6 macros on 4,073 um^2 (37 % utilization) | `make pnr-repair` |
-| worst setup slack, routed repair block, slow corner | 0 ps or more at 2.604 ns | +239.4 ps in to register, +1,308.2 ps register to register, +645.7 ps register to output, +289.3 ps in to out, TNS 0 | `make pnr-repair` |
-| worst hold slack, routed repair block, fast corner | 0 ps or more | missed: -10.1 ps register to macro write data of the table RAM (TNS -68.0 ps, see known issues), +94.6 ps in to register, +134.7 ps register to output, +188.2 ps in to out | `make pnr-repair` |
+| routed repair block, 128 memories, 2 slots, 256 fuse words | every net routed, no router DRC violation | 0 of 30,402 nets unrouted, 0 DRC and 0 antenna violations, 31,591 standard cells and 6 macros on 4,198 um^2 (38 % utilization) | `make pnr-repair` |
+| worst setup slack, routed repair block, slow corner | 0 ps or more at 2.604 ns | +198.4 ps in to register, +1,308.2 ps register to register, +645.7 ps register to output, +263.6 ps in to out, TNS 0 | `make pnr-repair` |
+| worst hold slack, routed repair block, fast corner | 0 ps or more | missed: -7.24 ps register to macro write data of the table RAM (TNS -24.3 ps, see known issues), +113.0 ps in to register, +134.7 ps register to output, +199.1 ps in to out | `make pnr-repair` |
+| gate-level reset from X in Icarus, repair layout build | every control output known after release, `repair_ready_o` low until the boot ends, APB read in the first cycle | pass on the synthesized and the routed netlist, 391,100 checks each | `make gl-reset-repair` |
+| gate-level top-level test, repair layout build (cold boot from a fuse image, analysis of 12 memories, chain loads, retests, program, cold boot, retest) | pass, checked against the reference model | pass on the RTL, the synthesized netlist and the routed netlist, 26,987 checks each | `make gl-test-repair` |
 
 The same-word CFst rate after r runs (`make test-top_detect`) follows 1-(3/4)^r:
 
@@ -279,14 +355,44 @@ log (882 flops) and the per-domain registers and counters. A shallower fail
 log (FAIL_LOG_DEPTH 8 or 4) or FAIL_LOG_EN = 0 saves a further 2,300 to 4,800
 cells.
 
+The logic BIST block's figures, each printed by the make target in its row on
+fixed seeds. Its synthesis and layout (`make synth-lbist`, `make pnr-lbist`) do
+not exist yet.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| session cycles against the specification's formula, both modes, SHIFT_DIV 1, 2 and 16, CAPTURE 1 to 4, INIT_STEPS 0 and 15, with aborts, STOP_ON_FAIL and acknowledge loss | exact, in CYCLES and at the ports | 55 of 55 sessions exact | `make test-lbist_t_period` |
+| steps that wait in deterministic sessions from a source at one record per pattern period, a mask in every record | 0 at 64 and at 512 chains | 0 at 64 chains (period 78 cycles, formula 78), 0 at 512 chains (period 46, formula 46) | `make test-lbist_t_rate`, `make test-lbist_t_rate512` |
+| chain loads and signature under random stream stalls of 300, 600 and 900 per mille | every load bit for bit as the model, signature independent of the stalls | as the model in every case, with 0, 7 and 1,480 waiting cycles at 64 chains and 68, 563 and 3,755 at 512 | `make test-lbist_t_rate`, `make test-lbist_t_rate512` |
+| random test cubes encoded by the testbench's GF(2) solver, 64 chains of 256 bits, NUM_INPUTS 8, INIT_STEPS 8 | at least 95 % at 2 % care bits, every encoded cube delivered exactly | 100 % at 2 % (40 of 40), 100 % at 1 % (20 of 20) and at 5 % (20 of 20), 0 care bits wrong in the core model | `make test-lbist_t_encode` |
+| single stuck-at faults of the core model failing as the reference model predicts | at least 2,000 faults, every predicted fail at its checkpoint and no other | 2,374 faults, 1,906 predicted to fail, all 2,374 as predicted (result, checkpoints, FAIL_SIG, CYCLES, APPLIED) | `make test-lbist_t_detect` |
+| fails over fault-free sessions with fresh seeds and the mask rule applied | 0 in 100 at CAPTURE 1 and 0 in 100 at CAPTURE 2 | 0 of 100 (4 chains masked), 0 of 100 (20 chains masked) | `make test-lbist_t_clean1`, `make test-lbist_t_clean2` |
+| sessions with one unknown source left unmasked | fail | 3 of 3 fail | `make test-lbist_t_unmasked` |
+| stuck-at coverage of the core model | reported, misses listed | 85.9 % (2,041 of 2,374) with 256 pseudo-random patterns, 99.8 % (2,370) with 22 deterministic top-up patterns; misses g64.in1, g83.in1, g241.in0 and g329.in2, each an AND input stuck at 1 | `make test-lbist_t_coverage` |
+| mission values outside a session, dead cycles around scan-enable changes, request only after the acknowledge is low | proved, bounded proofs with their depth | proved by abc pdr (unbounded) and k-induction at depth 8 on small fields and depth 20 on wide fields (dead cycles 1 to 15, SHIFT_DIV up to 16) | `make formal` |
+
 ## Known issues
 
 - `make ci` on 8 cores (27 min 41 s) is within 3 minutes of its 30-minute limit. The 128-array build and its runs are the longest chain, so more cores would not shorten it much. The 2-core run (77 min 33 s) is within 13 minutes of its limit. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 
+Logic BIST block:
+
+- The block is not a release yet. `make synth-lbist` (ASAP7 at 256 chains, timing at 2.604 ns, cells and flops per unit) and `make pnr-lbist` do not exist, and no gate-level test of the block has run. The 2.604 ns timing rests on the structure of the RTL only, and the longest paths are expected in the configuration check (a constant multiply and a 30-bit compare in the CHECK cycle) and the stream's 16-bit starvation counter.
+- The flop count at 256 chains with deterministic mode, counted from the RTL in doc/lbist_design.rst and not from synthesis, is 3,450 against the plan's estimate of about 2,800. The expected-signature table and the two-entry mask queue hold 1,024 of them, and the data FIFO of M + 4 words and a 64-bit register for the preselected expected signature were added for the stream rate and the compare timing.
+- Five checker cover points are excluded in dv/coverage/exclusions.txt because no test reaches them yet: a counter at saturation, a counter clear and a W1C write of IRQ_STATUS in the very cycle of a session's end, a pulse inside the DEAD_POST window of a rise that an abort cut short, and a checkpoint strobe after a stop.
+- Mutant M55 (the reset value of the stream's ready register) is waived, because `pd_ready_o` is gated by `rst_ni` and by the session window, which stays closed until that register has been rewritten. M50 is proved equivalent by `make mutants` at one configuration (100 chains on a 32-bit MISR). M59 was drawn with `lbist_meets` and is caught by `lbist_cfg_check`, which its row now names.
+- The testbench's tasks are kept out of line with Verilator's `no_inline_task`, because inlining every call made the C++ of the testbench six times larger and its build four times longer. Such a task reads the testbench's signals by reference, which Verilator warns of (IMPURE, switched off for these builds). The same tests pass with and without it.
+- The encoding target is measured on 40 cubes at 2 % care bits and 20 each at 1 % and 5 %, all encoded. The solver's cube search for the top-up patterns handles CAPTURE 1 only, and `lbist_t_detect` runs 12 pseudo-random patterns per fault.
+- The core model and the reference model share one netlist class, so an error in the capture function would affect both alike. The core model holds its flops in mission cycles instead of running a mission function.
+- The stream rate rule holds only for loads of at least M + 4 - G shifts (G the gap) and for records no longer than a pattern, which the specification states. At 512 chains a SHIFT_LEN of 16 or less makes steps wait.
+- `pd_ready_o`, `pslverr_o` and the four core-side control outputs pass through one gate after their registers (the session window, the busy refusal and the reset gating of the specification).
+- STATUS.DONE reads 0 in a transfer that completes in the cycle `done_o` rises, because the read data is taken in the first access cycle. IRQ_STATUS and the counters follow `done_o` by one cycle, as the specification states.
+- The mission-safety proofs assume the configuration steady from CHECK to the end of RELEASE, which rests on the register file's refusal of configuration writes and is not proved with them. `chain_si_o` is not in the proofs.
+
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
-- `make pnr-repair` misses its hold target on this RTL by 10.1 ps at the fast corner (TNS -68.0 ps over the write data and address pins of one fakeram7_64x25 macro of the table), after two layout runs. The flow's hold repair works to a margin of 25 ps (HOLD_SLACK_MARGIN in syn/config_repair.mk), which did not cover the routed delays on these pins. The path detail was not analysed further. The first run, on the RTL before four later changes (the chain unit's pending register and the loader's shifts in flight, the table without its read holding registers, and the chain strobes gated by the reset), met every sign-off figure: +19.3 ps hold and +344.2 ps setup, 0 of 29,310 nets unrouted and 0 DRC. A larger hold margin is the likely fix and was not tried, because one layout run takes about two hours. Every other figure of the layout on this RTL is met.
+- `make pnr-repair` misses its hold target at the fast corner after two layout runs with a larger hold repair margin (HOLD_SLACK_MARGIN in syn/config_repair.mk). The best run, at 40 ps, misses by 7.24 ps (TNS -24.3 ps) on the write data and address pins of one fakeram7_64x25 macro of the table (`wd_in[10]`, `wd_in[17]`, `addr_in[2]` to `addr_in[4]`, hold requirement 181.2 ps), and meets every other sign-off figure: 0 of 30,402 nets unrouted, 0 DRC and 0 antenna violations, setup +198.4 ps. The run before it, at 60 ps, stopped in the clock-tree step when the resizer reached its buffer limit after 5,443 hold buffers. The earlier run at 25 ps missed by 10.1 ps (TNS -68.0 ps) on the same pins. A fix in the constraints or the RTL (a register placed next to the macro, or a hold margin on these pins alone) was not tried.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
 - The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
 - The analyzer's flops, counted from the RTL at 8 slots: the sub-analyzers 2,496, each slot's copy of its table row 568, the two front registers of the stream 334, the reduction stage 265, the state stage 63, the result and write registers 83, and control. Reading the row again at END instead of keeping it would save 568 flops for one more table-port cycle per END. Nothing was cut.
