@@ -654,9 +654,10 @@ module obm_lbist_tb #(
     else start_by_ctrl();
   endtask
 
-  task automatic wait_done(longint limit = 2000000);
+  // Wait for done_o to rise, counting from a given number of ends when it may have risen already
+  task automatic wait_done(longint limit = 2000000, int ends_before = -1);
     /* verilator no_inline_task */
-    int unsigned ends = mon_ends;
+    int unsigned ends = ends_before >= 0 ? ends_before : mon_ends;
     longint deadline = cycle + limit;
     while (mon_ends == ends && cycle < deadline) @(negedge clk);
     host.align();

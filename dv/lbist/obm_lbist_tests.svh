@@ -1451,6 +1451,7 @@ task automatic test_irq();
   /* verilator no_inline_task */
   bit mask[];
   obl_session_t s;
+  int unsigned ends;
   power_up();
   setup_core(core_of(191));
   no_mask(mask);
@@ -1486,8 +1487,9 @@ task automatic test_irq();
   expected_result = RES_PASSED;
   start_by_pin();
   wait_session_cycle(model.session_cycles() - 1);
+  ends = mon_ends;
   host.write(reg_at(OBL_REG_IRQ_STATUS), 32'h1);
-  wait_done();
+  wait_done(1000, ends);
   checks++;
   if (mon_done != mon_c0 + model.session_cycles() + 1)
     error($sformatf("done_o rose in session cycle %0d, %0d expected", mon_done - mon_c0,
@@ -1505,6 +1507,7 @@ task automatic test_counters();
   /* verilator no_inline_task */
   bit mask[];
   obl_session_t s;
+  int unsigned ends;
   power_up();
   setup_core(core_of(201));
   no_mask(mask);
@@ -1534,8 +1537,9 @@ task automatic test_counters();
   program_pr(s, mask);
   start_by_pin();
   wait_session_cycle(model.session_cycles() - 1);
+  ends = mon_ends;
   host.write(reg_at(OBL_REG_SESSIONS), 32'h0);
-  wait_done();
+  wait_done(1000, ends);
   check_end(outcome_pass(), "SESSIONS cleared in the cycle it counts");
   sys.normal();
 endtask

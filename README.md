@@ -379,7 +379,7 @@ Logic BIST block:
 
 - The block is not a release yet. `make synth-lbist` (ASAP7 at 256 chains, timing at 2.604 ns, cells and flops per unit) and `make pnr-lbist` do not exist, and no gate-level test of the block has run. The 2.604 ns timing rests on the structure of the RTL only, and the longest paths are expected in the configuration check (a constant multiply and a 30-bit compare in the CHECK cycle) and the stream's 16-bit starvation counter.
 - The flop count at 256 chains with deterministic mode, counted from the RTL in doc/lbist_design.rst and not from synthesis, is 3,450 against the plan's estimate of about 2,800. The expected-signature table and the two-entry mask queue hold 1,024 of them, and the data FIFO of M + 4 words and a 64-bit register for the preselected expected signature were added for the stream rate and the compare timing.
-- Five checker cover points are excluded in dv/coverage/exclusions.txt because no test reaches them yet: a counter at saturation, a counter clear and a W1C write of IRQ_STATUS in the very cycle of a session's end, a pulse inside the DEAD_POST window of a rise that an abort cut short, and a checkpoint strobe after a stop.
+- Three checker cover points are excluded in dv/coverage/exclusions.txt because no test reaches them yet: a counter at saturation, a pulse inside the DEAD_POST window of a rise that an abort cut short, and a checkpoint strobe after a stop. The saturation of SESSIONS, FAILS and ABORTS is asserted on every increment but never reached.
 - Mutant M55 (the reset value of the stream's ready register) is waived, because `pd_ready_o` is gated by `rst_ni` and by the session window, which stays closed until that register has been rewritten. M50 is proved equivalent by `make mutants` at one configuration (100 chains on a 32-bit MISR). M59 was drawn with `lbist_meets` and is caught by `lbist_cfg_check`, which its row now names.
 - The testbench's tasks are kept out of line with Verilator's `no_inline_task`, because inlining every call made the C++ of the testbench six times larger and its build four times longer. Such a task reads the testbench's signals by reference, which Verilator warns of (IMPURE, switched off for these builds). The same tests pass with and without it.
 - The encoding target is measured on 40 cubes at 2 % care bits and 20 each at 1 % and 5 %, all encoded. The solver's cube search for the top-up patterns handles CAPTURE 1 only, and `lbist_t_detect` runs 12 pseudo-random patterns per fault.
