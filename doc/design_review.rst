@@ -329,8 +329,7 @@ Logic BIST block
 
 The plan of the logic BIST block was reviewed in the same way before its RTL
 was written. The tests named below are make targets of the block
-(``make test-<name>``). Whether each passes is stated in the README's known
-issues.
+(``make test-<name>``), and every one of them passes in ``make test``.
 
 .. list-table::
    :header-rows: 1

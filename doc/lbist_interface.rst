@@ -80,8 +80,10 @@ pd_ready_o     out  1           pattern stream word taken when valid and ready a
 pd_data_i      in   32          pattern stream word
 =============  ===  ==========  ==================================================================
 
-Every output is driven from a register, and the four named below are also
-gated by ``rst_ni``. ``pd_ready_o`` and ``pready_o`` never
+Every output is driven from a register. The four core-side outputs named
+under Mission values, ``pready_o`` and ``pd_ready_o`` are also gated by
+``rst_ni``, so they are at their mission or idle values from the first cycle of
+a block reset. ``pd_ready_o`` and ``pready_o`` never
 depend on ``pd_valid_i`` or ``psel_i`` in the same cycle. At DET_EN = 0 the
 stream ports are present, ``pd_ready_o`` is 0 and the other two are unused.
 
@@ -184,8 +186,8 @@ The request is a four-phase handshake:
 4. The session ends in the first RELEASE cycle in which ``cut_ack_i`` is low.
    ``done_o`` rises in the next cycle.
 
-So an acknowledge that comes after the request was withdrawn can never start
-the next session. REQUEST cycles are counted from 1. When the ACK_TIMEOUT-th
+So an acknowledge left over from a withdrawn request is never taken as the
+grant of the next session, because the next request waits until it has fallen. REQUEST cycles are counted from 1. When the ACK_TIMEOUT-th
 REQUEST cycle (0 disables the limit) does not take the acknowledge, the request
 is withdrawn: the next cycle is RELEASE, and the result is ACK_TIMEOUT.
 
@@ -250,7 +252,7 @@ last unload that a checkpoint covers. In cycle ``e + 2`` the MISR is compared
 with EXP_SIG[j] and cleared, so the next unload starts from zero. The MISR is
 also zero at the start of the loop. A checkpoint fails when the two differ.
 The first failing checkpoint's index and MISR value are kept in
-CHECKPOINTS.FIRST and FAIL_SIG, and CHECKPOINTS.COMPARED and
+CHECKPOINTS.FIRST and FAIL_SIG (both 0 while no checkpoint has failed), and CHECKPOINTS.COMPARED and
 CHECKPOINTS.FAILED count the checkpoints compared and failed.
 
 With STOP_ON_FAIL set, a failing checkpoint stops the session as an abort
