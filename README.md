@@ -294,7 +294,7 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone, both blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 27 min 41 s on 8 cores (10,431 CPU s of user time and 909 s of system time), 77 min 33 s on 2 cores (`taskset -c 0,1`, 8,653 s user and 565 s system), each with an empty HOME and nothing else on its cores | `.ci/run` (`make -j$(nproc) -k ci`) |
+| `make ci` wall time on a clean clone, three blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 28 min 06 s on 8 cores (11,674 CPU s of user time and 1,001 s of system time) with an empty HOME and nothing else running; the 2-core run was not measured on this revision (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -369,11 +369,13 @@ not exist yet.
 | fails over fault-free sessions with fresh seeds and the mask rule applied | 0 in 100 at CAPTURE 1 and 0 in 100 at CAPTURE 2 | 0 of 100 (4 chains masked), 0 of 100 (20 chains masked) | `make test-lbist_t_clean1`, `make test-lbist_t_clean2` |
 | sessions with one unknown source left unmasked | fail | 3 of 3 fail | `make test-lbist_t_unmasked` |
 | stuck-at coverage of the core model | reported, misses listed | 85.9 % (2,041 of 2,374) with 256 pseudo-random patterns, 99.8 % (2,370) with 22 deterministic top-up patterns; misses g64.in1, g83.in1, g241.in0 and g329.in2, each an AND input stuck at 1 | `make test-lbist_t_coverage` |
+| one-line RTL mutants of the logic BIST units (M47 to M61 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 13 caught, 1 proved equivalent with Yosys (M50), 1 waived (M55) | `make mutants` |
+| RTL line and branch coverage of the logic BIST block, its test-plan and checker cover points | 90 %, every cover point hit | 99.1 % lines, 98.9 % branches, every test-plan cover point hit, every checker cover point hit but the three excluded with their reasons | `make coverage` |
 | mission values outside a session, dead cycles around scan-enable changes, request only after the acknowledge is low | proved, bounded proofs with their depth | proved by abc pdr (unbounded) and k-induction at depth 8 on small fields and depth 20 on wide fields (dead cycles 1 to 15, SHIFT_DIV up to 16) | `make formal` |
 
 ## Known issues
 
-- `make ci` on 8 cores (27 min 41 s) is within 3 minutes of its 30-minute limit. The 128-array build and its runs are the longest chain, so more cores would not shorten it much. The 2-core run (77 min 33 s) is within 13 minutes of its limit. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
+- `make ci` on 8 cores (28 min 06 s with the logic BIST block) is within 2 minutes of its 30-minute limit. The 128-array build and its runs are the longest chain, so more cores would not shorten it much. The 2-core run was not measured on this revision. The last measured one (77 min 33 s, release 1.2) used 81 % of the CPU time of its 8-core run, and at that ratio this revision's 12,675 CPU s on 8 cores come to about 86 minutes on 2 cores, within 4 minutes of the limit. The logic BIST block added 1,335 CPU s to the 8-core run. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 
 Logic BIST block:
 
