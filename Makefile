@@ -150,9 +150,9 @@ test-$(1): $(2)
 	@grep -q "^TEST PASSED" $(BUILD)/$(1)/run.log || { echo "FAILED: $(1)"; exit 1; }
 endef
 
-# Build a test and run it once. After a build, deps.mk lists every source Verilator read.
-# $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
-define obm_test
+# Build a test binary. After a build, deps.mk lists every source Verilator read.
+# $(1) name, $(2) top module, $(3) file lists and flags
+define obm_build
 $(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
 $(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(call obm_cover_files,$(1)))
 	@mkdir -p $(BUILD)/$(1)
@@ -164,6 +164,12 @@ $(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_cover
 	@{ printf '%s:' $$@; sed -n 's/^S .* "\([^/"][^"]*\)"$$$$/ \1/p' \
 	  $(BUILD)/$(1)/V$(2)__verFiles.dat | tr -d '\n'; echo; } > $(BUILD)/$(1)/deps.mk
 -include $(BUILD)/$(1)/deps.mk
+endef
+
+# Build a test and run it once
+# $(1) name, $(2) top module, $(3) file lists and flags, $(4) run arguments
+define obm_test
+$(call obm_build,$(1),$(2),$(3))
 $(call obm_run,$(1),$(BUILD)/$(1)/V$(2),$(4))
 endef
 

@@ -11,21 +11,9 @@ LBIST_TB_FILES := -Wno-IMPURE -Idv/common -Idv/lbist rtl/obm_lbist_lint.vlt -f r
 # Each run is short and the testbench's tasks compile slowly at -O1
 QUICK_BUILDS += lbist lbist_c1 lbist_c512 lbist_nodet
 
-# Build one testbench binary without a run of its own, as obm_test does
+# Build one testbench binary without a run of its own
 # $(1) build name, $(2) parameters and flags
-define obm_lbist_build
-$(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/Vobm_lbist_tb)
-$(BUILD)/$(1)/Vobm_lbist_tb: $(SIM_VLT) $(if $(call obm_covered,$(1)),$(call obm_cover_files,$(1)))
-	@mkdir -p $(BUILD)/$(1)
-	@echo "build: $(1)"
-	@$(call obm_low,$(BUILD)/$(1)/Vobm_lbist_tb) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
-	  $(if $(call obm_covered,$(1)),$(call obm_cover_flags,$(1))) \
-	  --Mdir $(BUILD)/$(1) --top-module obm_lbist_tb $(LBIST_TB_FILES) $(2) \
-	  -o Vobm_lbist_tb > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
-	@{ printf '%s:' $$@; sed -n 's/^S .* "\([^/"][^"]*\)"$$$$/ \1/p' \
-	  $(BUILD)/$(1)/Vobm_lbist_tb__verFiles.dat | tr -d '\n'; echo; } > $(BUILD)/$(1)/deps.mk
--include $(BUILD)/$(1)/deps.mk
-endef
+obm_lbist_build = $(call obm_build,$(1),obm_lbist_tb,$(LBIST_TB_FILES) $(2))
 
 # 64 chains of 8 to 16 flops, every other parameter at its default
 $(eval $(call obm_lbist_build,lbist,))

@@ -1,10 +1,9 @@
 # Logic BIST target runs on the binaries of dv/lbist/test.mk: session cycles, stream rate,
 # pattern encoding, fault detection, unknown masking and stuck-at coverage
 
-# $(1) run name after lbist_, $(2) build, $(3) seed, $(4) watchdog in cycles
-define obm_lbist_target
-$(call obm_run,lbist_$(1),$(BUILD)/$(2)/Vobm_lbist_tb,+verilator+seed+$(3) +test=$(1) +watchdog=$(4))
-endef
+# $(1) run name after lbist_, which is also its test name, $(2) build, $(3) seed, $(4) watchdog
+# in cycles
+obm_lbist_target = $(call obm_lbist_run,$(1),$(2),$(3),$(1),$(4))
 
 $(eval $(call obm_lbist_target,t_period,lbist,201,200000))
 $(eval $(call obm_lbist_target,t_rate,lbist,202,100000))
