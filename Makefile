@@ -80,7 +80,8 @@ RUN_FLAGS ?=
 TESTS :=
 REGRESS_TESTS :=
 
-.PHONY: all ci lint test elab formal model synth pnr pnr-report synth-repair pnr-repair pnr-repair-report mutants clean tools-check
+.PHONY: all ci lint test elab formal model synth pnr pnr-report synth-repair pnr-repair pnr-repair-report \
+        synth-lbist pnr-lbist pnr-lbist-report mutants clean tools-check
 all: lint test elab
 
 tools-check:
@@ -241,6 +242,15 @@ pnr-repair:
 
 pnr-repair-report:
 	$(MAKE) -C syn pnr-repair-report
+
+synth-lbist:
+	$(MAKE) -C syn synth-lbist
+
+pnr-lbist:
+	$(MAKE) -C syn pnr-lbist
+
+pnr-lbist-report:
+	$(MAKE) -C syn pnr-lbist-report
 
 # Mutants: one job per row of the table, each after the build of its test has filled the
 # compiler cache, then the verdict over every row. A mutant builds with the same JOBS as

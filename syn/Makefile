@@ -16,8 +16,11 @@ REPAIR = asap7/osier_repair/base
 REPAIR_PNR = asap7/osier_repair/pnr
 REPAIR_PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/config_repair.mk FLOW_VARIANT=pnr OBR_SLOTS=2
 REPAIR_UNITS = u_analyzer u_table u_fuse_ctrl u_loader u_chain u_apb
+LBIST = asap7/osier_lbist/base
+LBIST_UNITS = u_apb u_session u_seq u_stream u_decomp u_compact
 
-.PHONY: synth synth-full synth-units pnr pnr-report synth-repair pnr-repair pnr-repair-report
+.PHONY: synth synth-full synth-units pnr pnr-report synth-repair pnr-repair pnr-repair-report \
+        synth-lbist pnr-lbist pnr-lbist-report
 
 synth: synth-full synth-units
 
@@ -88,3 +91,35 @@ pnr-repair:
 # Sign-off figures of the repair layout already in WORK_HOME, without running the flow
 pnr-repair-report:
 	python3 report_pnr.py $(WORK_HOME)/logs/$(REPAIR_PNR) $(WORK_HOME)/reports/$(REPAIR_PNR)
+
+# Logic BIST block at 256 chains: netlist, timing by path group, cells and flops per unit
+synth-lbist:
+	@echo "synth-lbist: 256 chains, RING_W 64, MISR_W 64, 8 inputs, 8 signatures"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_lbist.mk synth
+	@echo "synth-lbist: timing at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_lbist.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=1_synth.odb OBM_DESIGN_SDC=1_synth.sdc OBM_PLACED=0 OBM_RESETS=rst_ni run 2>&1 \
+	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(LBIST)/obm_synth_timing.txt
+	grep -A12 '^max_delay/setup group\|^min_delay/hold group\|^worst slack\|^tns' \
+	  $(WORK_HOME)/reports/$(LBIST)/obm_synth_timing.txt
+	@echo "synth-lbist: cells and flops per unit"
+	python3 report_area.py units $(WORK_HOME)/reports/$(LBIST)/synth_stat.txt \
+	  | tee $(WORK_HOME)/reports/$(LBIST)/obm_units.txt
+	@for unit in $(LBIST_UNITS); do \
+	  grep -q "\.$$unit " $(WORK_HOME)/reports/$(LBIST)/obm_units.txt \
+	    || { echo "synth-lbist: unit $$unit was not kept"; exit 1; }; done
+
+# Logic BIST block through the stock flow to a routed layout, same configuration
+pnr-lbist:
+	@echo "pnr-lbist: 256 chains, RING_W 64, MISR_W 64, 8 inputs, 8 signatures"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_lbist.mk
+	@echo "pnr-lbist: timing of the routed layout at the slow and fast corners"
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/config_lbist.mk RUN_SCRIPT=$(CURDIR)/report_timing.tcl \
+	  OBM_DESIGN=6_final.odb OBM_DESIGN_SDC=6_final.sdc OBM_PLACED=1 OBM_RESETS=rst_ni run 2>&1 \
+	  | $(STA_NOISE) > $(WORK_HOME)/reports/$(LBIST)/obm_timing.txt
+	@echo "pnr-lbist: sign-off figures"
+	python3 report_pnr.py $(WORK_HOME)/logs/$(LBIST) $(WORK_HOME)/reports/$(LBIST)
+
+# Sign-off figures of the logic BIST layout already in WORK_HOME, without running the flow
+pnr-lbist-report:
+	python3 report_pnr.py $(WORK_HOME)/logs/$(LBIST) $(WORK_HOME)/reports/$(LBIST)
