@@ -986,6 +986,7 @@ module obm_lbist_tb #(
 
   `include "obm_lbist_tests.svh"
   `include "obm_lbist_targets.svh"
+  `include "obm_lbist_probes.svh"
 
   // Watchdog
   initial begin

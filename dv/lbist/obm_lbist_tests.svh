@@ -1649,6 +1649,10 @@ task automatic run_test(string name);
     checks++;
     return;
   end
+  if (name.substr(0, 1) == "p_") begin
+    obl_run_probe(name);
+    return;
+  end
   case (name)
     "pr_pass": test_pr_pass();
     "det_pass": test_det_pass();

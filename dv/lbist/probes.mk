@@ -1,0 +1,1 @@
+# Logic BIST probe runs
