@@ -1641,6 +1641,139 @@ task automatic test_nodet();
   src.clear();
 endtask
 
+// Pulses of one session against the dead cycles of the latest scan enable edge. Returns the
+// pulses with scan_en_o low that still lie within DEAD_POST cycles of the rise before the fall.
+function automatic int unsigned dead_cycle_pulses(string what);
+  obl_session_t s = model.cfg;
+  longint rise = -1000;
+  longint fall = -1000;
+  bit scan_prev = 1'b0;
+  int unsigned in_window = 0;
+  checks++;
+  foreach (wave[t]) begin
+    if (wave[t].scan_en && !scan_prev) rise = t;
+    if (!wave[t].scan_en && scan_prev) fall = t;
+    scan_prev = wave[t].scan_en;
+    if (!wave[t].clk_en) continue;
+
+    // Latest edge decides
+    if (rise > fall && t - rise < longint'(s.dead_post)) begin
+      error($sformatf("%0s: pulse in session cycle %0d, %0d cycles after scan_en_o rose, DEAD_POST %0d",
+                      what, t, t - rise, s.dead_post));
+      break;
+    end
+    if (fall > rise && t - fall < longint'(s.dead_pre)) begin
+      error($sformatf("%0s: pulse in session cycle %0d, %0d cycles after scan_en_o fell, DEAD_PRE %0d",
+                      what, t, t - fall, s.dead_pre));
+      break;
+    end
+
+    // Count the ones the rise before would have kept clear
+    if (!wave[t].scan_en && rise >= 0 && t - rise < longint'(s.dead_post)) in_window++;
+  end
+  return in_window;
+endfunction
+
+// Abort sampled in session cycle at, a few cycles after scan_en_o rose in cycle rise. A CTRL.ABORT
+// strobe before session cycle 3 needs its setup in REQUEST, so it is timed from the start: cycle 0
+// comes 3 + ack_latency cycles after it.
+task automatic dead_abort_case(string what, obl_session_t s, bit mask[], longint rise, longint at,
+                               bit by_ctrl, int unsigned ack_latency);
+  /* verilator no_inline_task */
+  longint reset_start = at + 1 + s.dead_pre;
+  longint reset_end = reset_start + s.reset_cycles + s.settle;
+  longint window_end = rise + s.dead_post;
+  longint expected;
+  int unsigned in_window;
+  program_pr(s, mask);
+
+  // Abort by pin or by CTRL.ABORT
+  if (!by_ctrl) begin
+    abort_session = at;
+    start_by_pin();
+  end else if (at >= 3) begin
+    start_by_pin();
+    abort_ctrl_at(at);
+  end else begin
+    start_by_pin();
+    wait_cycle(start_cycle + ack_latency + at);
+    abort_by_ctrl();
+    if (session_cycle != at)
+      error($sformatf("%0s: CTRL.ABORT strobe in session cycle %0d, %0d wanted", what, session_cycle,
+                      at));
+  end
+  wait_done();
+  abort_session = -1;
+
+  // Registers, loads, request and every core-side cycle
+  check_end(outcome_stopped(RES_ABORTED, at), what);
+  check_loads(what, loads_by(at));
+  check_request(what);
+  check_wave(what, at + 1);
+  if (mon_c0 != start_cycle + 3 + ack_latency)
+    error($sformatf("%0s: session cycle 0 came %0d cycles after the start, %0d expected", what,
+                    mon_c0 - start_cycle, 3 + ack_latency));
+
+  // Reset pulses inside the rise's DEAD_POST window, as the latest-edge rule allows
+  in_window = dead_cycle_pulses(what);
+  expected = (window_end < reset_end ? window_end : reset_end) - reset_start;
+  if (expected < 0) expected = 0;
+  if (longint'(in_window) != expected)
+    error($sformatf("%0s: %0d reset pulses within DEAD_POST cycles of the rise, %0d expected", what,
+                    in_window, expected));
+  if (in_window != 0)
+    progress($sformatf("%0s: %0d reset pulses from session cycle %0d, %0d cycles after the rise, DEAD_POST %0d",
+                       what, in_window, reset_start, reset_start - rise, s.dead_post));
+endtask
+
+// Aborts in each of the first cycles after scan_en_o rises, in SETTLE and in the gap after a
+// capture, by pin and by CTRL.ABORT, with DEAD_POST above DEAD_PRE + 1 and at DEAD_PRE + 1
+task automatic test_dead_abort();
+  /* verilator no_inline_task */
+  int unsigned ack_latency = 3;
+  int unsigned pre[] = '{1, 2, 3};
+  int unsigned post[] = '{15, 4, 4};
+  int unsigned capture[] = '{2, 1, 3};
+  int unsigned sessions = 0;
+  bit mask[];
+  power_up();
+  no_mask(mask);
+  sys.normal(ack_latency, ack_latency);
+
+  foreach (pre[i]) begin
+    obl_session_t s;
+    longint rises[2];
+    string places[2];
+
+    // Scan enable as late in the core as DEAD_PRE allows
+    setup_core(core_of(161 + i, 0, pre[i]));
+    s = base_session(4, 2);
+    s.dead_pre = pre[i];
+    s.dead_post = post[i];
+    s.capture = capture[i];
+    s.settle = post[i];
+    model_session(s, mask);
+    rises = '{0, model.last_capture(2) + 1};
+    places = '{"SETTLE", "the gap of pattern 2"};
+    progress($sformatf("DEAD_PRE %0d, DEAD_POST %0d, CAPTURE %0d, SETTLE %0d, scan enable delay %0d",
+                       pre[i], post[i], capture[i], s.settle, pre[i]));
+
+    // Every cycle from the rise to the first one after its window
+    foreach (rises[p]) begin
+      for (int unsigned offset = 0; offset <= post[i]; offset++) begin
+        for (int unsigned by_ctrl = 0; by_ctrl < 2; by_ctrl++) begin
+          dead_abort_case($sformatf("DEAD_PRE %0d DEAD_POST %0d, %0s in %0s, %0d cycles after the rise",
+                                    pre[i], post[i], by_ctrl ? "CTRL.ABORT" : "abort_i", places[p], offset),
+                          s, mask, rises[p], rises[p] + offset, by_ctrl[0], ack_latency);
+          sessions++;
+        end
+      end
+    end
+  end
+  sys.normal();
+  progress($sformatf("%0d aborted sessions", sessions));
+endtask
+
 task automatic run_test(string name);
   /* verilator no_inline_task */
   if (name.substr(0, 1) == "t_") begin
@@ -1679,6 +1812,7 @@ task automatic run_test(string name);
     "post": test_post();
     "post_sigs": test_post_sigs();
     "nodet": test_nodet();
+    "dead_abort": test_dead_abort();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

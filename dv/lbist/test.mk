@@ -79,5 +79,6 @@ $(eval $(call obm_lbist_run,c512_regs,lbist_c512,143,regs,50000))
 $(eval $(call obm_lbist_run,post,lbist_nodet,151,post,100000))
 $(eval $(call obm_lbist_run,nodet,lbist_nodet,152,nodet,100000))
 $(eval $(call obm_lbist_run,nodet_cfg_check,lbist_nodet,153,cfg_check,200000))
+$(eval $(call obm_lbist_run,dead_abort,lbist,160,dead_abort,200000))
 
 -include dv/lbist/probes.mk
