@@ -510,8 +510,9 @@ APB4 transfers
 ~~~~~~~~~~~~~~
 
 Every transfer takes exactly one wait state. ``pready_o`` is low in the first
-access-phase cycle and high in the second. A write takes effect at the end of
-the second access-phase cycle. ``pready_o`` is low in every cycle of a block
+access-phase cycle and high in the second. A read returns the register's value
+in the first access-phase cycle, one cycle before ``pready_o`` is high. A write
+takes effect at the end of the second access-phase cycle. ``pready_o`` is low in every cycle of a block
 reset. ``pslverr_o`` is raised with ``pready_o`` for an address that no
 register occupies (including ``paddr_i[1:0]`` not 0, and SEED, FAIL_SIG, MASK
 and EXP_SIG words beyond the build's widths and counts), for a write with
