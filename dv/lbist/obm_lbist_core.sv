@@ -24,7 +24,26 @@ module obm_lbist_core
   localparam int unsigned HISTORY = 16;
 
   obl_core_netlist net;
-  obl_fault_t      fault;
+
+  // Capture logic, net n below num_flops is flop n and net num_flops + g is gate g
+  localparam int unsigned MAX_NETS = REF_MAX_FLOPS + REF_MAX_GATES;
+  int unsigned     num_flops;
+  int unsigned     num_gates;
+  int unsigned     num_pins;
+  obl_gate_e       gate_kind     [REF_MAX_GATES];
+  int unsigned     gate_first    [REF_MAX_GATES];
+  int unsigned     gate_count    [REF_MAX_GATES];
+  int unsigned     pin_net       [REF_MAX_PINS];
+  int unsigned     d_net         [REF_MAX_FLOPS];
+  bit              is_unknown    [REF_MAX_FLOPS];
+  int unsigned     eval_order    [REF_MAX_GATES];
+  int unsigned     order_size;
+  bit              net_value     [MAX_NETS];
+
+  // Stuck-at site, a gate's output or one pin by its index in pin_net, -1 for none
+  int              stuck_gate;
+  int              stuck_pin;
+  bit              stuck_value;
 
   // Chain c position p is bit p of chains[c], with flop-indexed copies for captures
   bit [MAX_LEN-1:0] chains       [NUM_CHAINS];
@@ -97,8 +116,94 @@ module obm_lbist_core
       if (delay_of[f] > max_delay) max_delay = delay_of[f];
     end
     put_state();
-    fault = NO_FAULT;
+    copy_logic(n);
+    clear_fault();
     clear_loads();
+  endfunction
+
+  // Copy the gate list. The copy is taken here only, so a later add_unknown on the class needs
+  // another set_netlist.
+  function automatic void copy_logic(obl_core_netlist n);
+    int unsigned total;
+    if (n.num_flops > REF_MAX_FLOPS || n.num_gates > REF_MAX_GATES || n.pin_net.size() > REF_MAX_PINS)
+      $fatal(1, "core: %0d flops, %0d gates and %0d pins, the model holds %0d, %0d and %0d",
+             n.num_flops, n.num_gates, n.pin_net.size(), REF_MAX_FLOPS, REF_MAX_GATES, REF_MAX_PINS);
+    num_flops = n.num_flops;
+    num_gates = n.num_gates;
+    num_pins = n.pin_net.size();
+    total = num_flops + num_gates;
+
+    // Copy and check gates and pins
+    for (int unsigned g = 0; g < num_gates; g++) begin
+      gate_kind[g] = n.gate_type[g];
+      gate_first[g] = n.gate_first[g];
+      gate_count[g] = n.gate_inputs[g];
+      if (gate_count[g] == 0 || gate_first[g] + gate_count[g] > num_pins)
+        $fatal(1, "core: gate %0d has pins %0d to %0d of %0d", g, gate_first[g],
+               gate_first[g] + gate_count[g], num_pins);
+      if (gate_kind[g] == GATE_NOT && gate_count[g] != 1)
+        $fatal(1, "core: inverter %0d has %0d inputs", g, gate_count[g]);
+    end
+    for (int unsigned i = 0; i < num_pins; i++) begin
+      pin_net[i] = n.pin_net[i];
+      if (pin_net[i] >= total) $fatal(1, "core: pin %0d on net %0d of %0d", i, pin_net[i], total);
+    end
+
+    // Copy flop inputs
+    for (int unsigned f = 0; f < num_flops; f++) begin
+      is_unknown[f] = n.unknown[f];
+      d_net[f] = n.flop_d[f];
+      if (!is_unknown[f] && d_net[f] >= total)
+        $fatal(1, "core: flop %0d captures net %0d of %0d", f, d_net[f], total);
+    end
+    order_gates();
+  endfunction
+
+  // Order the gates depth-first from the input of every known flop, each after the gates it
+  // reads. Gates that reach no known flop are left out, so their faults have no effect, as in
+  // the class.
+  function automatic void order_gates();
+    byte unsigned mark[];
+    int unsigned open_gate[$];
+    int unsigned open_pin[$];
+    mark = new[num_gates];
+    order_size = 0;
+    for (int unsigned f = 0; f < num_flops; f++) begin
+      int unsigned top;
+      if (is_unknown[f] || d_net[f] < num_flops || mark[d_net[f]-num_flops] != 0) continue;
+      mark[d_net[f]-num_flops] = 1;
+      open_gate.push_back(d_net[f] - num_flops);
+      open_pin.push_back(0);
+      while (open_gate.size() != 0) begin
+        int unsigned g;
+        int unsigned i;
+        top = open_gate.size() - 1;
+        g = open_gate[top];
+        i = open_pin[top];
+
+        // Place a gate once its inputs are placed
+        if (i == gate_count[g]) begin
+          mark[g] = 2;
+          eval_order[order_size] = g;
+          order_size++;
+          void'(open_gate.pop_back());
+          void'(open_pin.pop_back());
+          continue;
+        end
+
+        // Descend into an unplaced input gate
+        open_pin[top] = i + 1;
+        if (pin_net[gate_first[g]+i] >= num_flops) begin
+          int unsigned h = pin_net[gate_first[g]+i] - num_flops;
+          if (mark[h] == 1) $fatal(1, "core: gate %0d is in a loop through gate %0d", h, g);
+          if (mark[h] == 0) begin
+            mark[h] = 1;
+            open_gate.push_back(h);
+            open_pin.push_back(0);
+          end
+        end
+      end
+    end
   endfunction
 
   // Copies between the chains and the flop-indexed state
@@ -110,12 +215,57 @@ module obm_lbist_core
     foreach (state[f]) chains[chain_of[f]][pos_of[f]] = state[f];
   endfunction
 
+  // Map pin 0 to the gate's output and pin i to its input i - 1
   function automatic void set_fault(obl_fault_t f);
-    fault = f;
+    clear_fault();
+    if (f.gate < 0) return;
+    if (f.gate >= int'(num_gates) || f.pin > gate_count[f.gate]) begin
+      error($sformatf("fault on gate %0d pin %0d, the core has %0d gates", f.gate, f.pin, num_gates));
+      return;
+    end
+    stuck_value = f.value;
+    if (f.pin == 0) stuck_gate = f.gate;
+    else stuck_pin = int'(gate_first[f.gate] + f.pin - 1);
   endfunction
 
   function automatic void clear_fault();
-    fault = NO_FAULT;
+    stuck_gate = -1;
+    stuck_pin = -1;
+    stuck_value = 1'b0;
+  endfunction
+
+  // Read a gate input through the stuck-at site
+  function automatic bit pin_value(int unsigned p);
+    if (int'(p) == stuck_pin) return stuck_value;
+    return net_value[pin_net[p]];
+  endfunction
+
+  // Evaluate one capture pulse from the flop values in net_value[0 : num_flops - 1]
+  function automatic void evaluate();
+    for (int unsigned k = 0; k < order_size; k++) begin
+      int unsigned g = eval_order[k];
+      int unsigned first = gate_first[g];
+      int unsigned last = gate_first[g] + gate_count[g];
+      bit out;
+      case (gate_kind[g])
+        GATE_AND: begin
+          out = 1'b1;
+          for (int unsigned p = first; p < last; p++) if (!pin_value(p)) out = 1'b0;
+        end
+        GATE_OR: begin
+          out = 1'b0;
+          for (int unsigned p = first; p < last; p++) if (pin_value(p)) out = 1'b1;
+        end
+        GATE_XOR: begin
+          out = 1'b0;
+          for (int unsigned p = first; p < last; p++) out = out != pin_value(p);
+        end
+        GATE_NOT: out = !pin_value(first);
+        default: $fatal(1, "core: gate %0d of unknown kind %0d", g, int'(gate_kind[g]));
+      endcase
+      if (int'(g) == stuck_gate) out = stuck_value;
+      net_value[num_flops+g] = out;
+    end
   endfunction
 
   function automatic void clear_loads();
@@ -188,6 +338,66 @@ module obm_lbist_core
     return bad;
   endfunction
 
+  // Compare evaluate() with the class's capture on random flop values, 64 per block, without a
+  // fault and with random faults. The check overwrites the class's lanes, so call it between
+  // sessions only.
+  function automatic int unsigned check_capture(int unsigned blocks, int unsigned faults,
+                                                int unsigned seed);
+    obl_rng rng = new(longint'(seed));
+    obl_lanes_t good_v[];
+    int unsigned bad = 0;
+    int unsigned vectors = 0;
+    int unsigned active = 0;
+    int          keep_gate = stuck_gate;
+    int          keep_pin = stuck_pin;
+    bit          keep_value = stuck_value;
+    good_v = new[num_flops];
+    for (int unsigned b = 0; b < blocks; b++) begin
+      for (int unsigned f = 0; f < num_flops; f++) begin
+        net.cur_v[f] = rng.lanes();
+        net.cur_x[f] = '0;
+      end
+      for (int unsigned t = 0; t <= faults; t++) begin
+        obl_fault_t fault = t == 0 ? NO_FAULT : net.fault_at(rng.below(net.num_faults()));
+        bit changed = 1'b0;
+        net.capture(fault);
+        set_fault(fault);
+
+        // Evaluate each lane here
+        for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+          bit differs = 1'b0;
+          for (int unsigned f = 0; f < num_flops; f++) net_value[f] = net.cur_v[f][lane];
+          evaluate();
+          for (int unsigned f = 0; f < num_flops && !differs; f++) begin
+            bit seen_x = net.nxt_x[f][lane];
+            if (is_unknown[f] ? !seen_x : seen_x || net.nxt_v[f][lane] != net_value[d_net[f]]) begin
+              error($sformatf("capture check block %0d lane %0d fault %s flop %0d: class %0s, core %0s",
+                              b, lane, net.fault_name(fault), f,
+                              seen_x ? "x" : $sformatf("%0d", net.nxt_v[f][lane]),
+                              is_unknown[f] ? "x" : $sformatf("%0d", net_value[d_net[f]])));
+              differs = 1'b1;
+            end
+          end
+          if (differs) bad++;
+          vectors++;
+        end
+
+        // Count faults that change a known flop
+        foreach (good_v[f]) begin
+          if (t == 0) good_v[f] = net.nxt_v[f];
+          else if (!is_unknown[f] && net.nxt_v[f] != good_v[f]) changed = 1'b1;
+        end
+        if (changed) active++;
+      end
+    end
+    stuck_gate = keep_gate;
+    stuck_pin = keep_pin;
+    stuck_value = keep_value;
+    $display("core: capture check on %0d vectors, %0d faults of which %0d change a flop, %0d differ",
+             vectors, blocks * faults, active, bad);
+    return bad;
+  endfunction
+
   function automatic void error(string text);
     errors++;
     if (errors <= 10) $display("[%0t] core ERROR: %s", $time, text);
@@ -223,16 +433,13 @@ module obm_lbist_core
     // Capture values, unknown sources take a fresh random value
     get_state();
     if (rst_n) begin
-      for (int unsigned f = 0; f < net.num_flops; f++) begin
-        net.cur_v[f] = {63'd0, state[f]};
-        net.cur_x[f] = '0;
-      end
-      net.capture(fault);
-      for (int unsigned f = 0; f < net.num_flops; f++)
-        captured[f] = net.unknown[f] ? 1'($urandom) : net.nxt_v[f][0];
+      for (int unsigned f = 0; f < num_flops; f++) net_value[f] = state[f];
+      evaluate();
+      for (int unsigned f = 0; f < num_flops; f++)
+        captured[f] = is_unknown[f] ? 1'($urandom) : net_value[d_net[f]];
     end
 
-    for (int unsigned f = 0; f < net.num_flops; f++) begin
+    for (int unsigned f = 0; f < num_flops; f++) begin
       if (se_seen[delay_of[f]]) next_state[f] = pos_of[f] == 0 ? si[chain_of[f]] : state[f-1];
       else next_state[f] = rst_n ? captured[f] : net.reset_value[f];
     end

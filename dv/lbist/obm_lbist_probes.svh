@@ -1125,9 +1125,30 @@ task automatic prb_stream_max();
   src.clear();
 endtask
 
+// Check the core model's own capture evaluation against the netlist class's, on the netlists of
+// t_detect, t_clean and the default build
+task automatic prb_core_capture();
+  /* verilator no_inline_task */
+  int unsigned seeds[3] = '{51, 61, 1};
+  int unsigned unknowns[3] = '{0, 4, 4};
+  foreach (seeds[i]) begin
+    obl_core_cfg_t c = core_of(seeds[i], unknowns[i]);
+    if (i < 2) begin
+      c.min_len = 2;
+      c.max_len = 6;
+    end
+    setup_core(c);
+    progress($sformatf("netlist seed %0d: %0d flops, %0d gates, %0d unknown sources", seeds[i],
+                       netlist.num_flops, netlist.num_gates, unknowns[i]));
+    void'(u_core.check_capture(2, 8, 300 + i));
+    checks++;
+  end
+endtask
+
 task automatic obl_run_probe(string name);
   /* verilator no_inline_task */
   case (name)
+    "p_core_capture": prb_core_capture();
     "p_done_read": prb_done_read();
     "p_pslverr": prb_pslverr();
     "p_busy_writes": prb_busy_writes();

@@ -9,7 +9,7 @@ LBIST_TB_FILES := -Wno-IMPURE -Idv/common -Idv/lbist rtl/obm_lbist_lint.vlt -f r
                   dv/lbist/obm_lbist_core.sv dv/lbist/obm_lbist_tb.sv
 
 # Each run is short and the testbench's tasks compile slowly at -O1
-QUICK_BUILDS += lbist lbist_c1 lbist_c512 lbist_nodet
+QUICK_BUILDS += lbist lbist_c1 lbist_c512 lbist_nodet lbist_w96
 
 # Build one testbench binary without a run of its own
 # $(1) build name, $(2) parameters and flags
@@ -25,6 +25,10 @@ $(eval $(call obm_lbist_build,lbist_c1,-GNUM_CHAINS=1 -GCHAIN_LEN=40 -GMAX_SHIFT
 # 512 chains of 16 to 32 flops folded into a MISR of 96, ring of 128, 16 channel bits
 $(eval $(call obm_lbist_build,lbist_c512,-GNUM_CHAINS=512 -GCHAIN_LEN=32 -GMAX_SHIFT=64 \
   -GRING_W=128 -GMISR_W=96 -GNUM_INPUTS=16 -GNUM_SIGS=16))
+
+# 100 chains of 12 to 24 flops on a MISR of 128 wider than the chain count, ring of 96
+$(eval $(call obm_lbist_build,lbist_w96,-GNUM_CHAINS=100 -GCHAIN_LEN=24 -GMAX_SHIFT=32 \
+  -GRING_W=96 -GMISR_W=128 -GNUM_INPUTS=5 -GNUM_SIGS=4))
 
 # DET_EN 0 with DEFAULT_SIGS and DEFAULT_MASK of the model's core for the default session, which
 # the default build's binary writes, so the power-on self test passes from start_i alone
@@ -76,6 +80,10 @@ $(eval $(call obm_lbist_run,c1_regs,lbist_c1,133,regs,50000))
 $(eval $(call obm_lbist_run,c512_pr,lbist_c512,141,pr_pass,200000))
 $(eval $(call obm_lbist_run,c512_mask,lbist_c512,142,ldr2,100000))
 $(eval $(call obm_lbist_run,c512_regs,lbist_c512,143,regs,50000))
+$(eval $(call obm_lbist_run,w96_pr,lbist_w96,161,pr_pass,200000))
+$(eval $(call obm_lbist_run,w96_det,lbist_w96,162,det_pass,200000))
+$(eval $(call obm_lbist_run,w96_fault,lbist_w96,163,fault,200000))
+$(eval $(call obm_lbist_run,w96_regs,lbist_w96,164,regs,50000))
 $(eval $(call obm_lbist_run,post,lbist_nodet,151,post,100000))
 $(eval $(call obm_lbist_run,nodet,lbist_nodet,152,nodet,100000))
 $(eval $(call obm_lbist_run,nodet_cfg_check,lbist_nodet,153,cfg_check,200000))
