@@ -26,7 +26,7 @@ GLL_TB_FILES := -Idv/common -Idv/lbist dv/common/obm_tb_pkg.sv dv/lbist/obm_lbis
                 dv/lbist/obm_lbist_core.sv dv/gl_lbist/obm_gl_lbist_tb.sv
 GLL_TB_DEPS  := $(wildcard dv/common/*.sv dv/common/*.svh) dv/lbist/obm_lbist_ref_pkg.sv \
                 dv/lbist/obm_lbist_core.sv dv/lbist/obm_lbist_sys_agent.svh \
-                dv/gl_lbist/obm_gl_lbist_tb.sv
+                dv/lbist/obm_lbist_stream_src.svh dv/gl_lbist/obm_gl_lbist_tb.sv
 GLL_RUN      := +verilator+rand+reset+2 +verilator+seed+81 +watchdog=60000
 
 .PHONY: gl-test-lbist gl-test-lbist-rtl gl-test-lbist-net gl-reset-lbist gl-lbist-cells \
