@@ -38,8 +38,6 @@ module obm_lbist_apb
   localparam int unsigned SIG_WORDS = MISR_W / DATA_W;
   localparam int unsigned MASK_WORDS = obl_words(NUM_CHAINS);
   localparam int unsigned MASK_BITS = MASK_WORDS * DATA_W;
-  localparam int unsigned MAX_W_WORDS = OBL_MAX_W / DATA_W;
-  localparam int unsigned MAX_MASK_WORDS = OBL_MAX_CHAINS / DATA_W;
   localparam int unsigned NUM_CFG_WORDS = 6;
   localparam int unsigned NUM_COUNTS = 3;
 
@@ -53,10 +51,6 @@ module obm_lbist_apb
   localparam reg_word_t REG_CTRL = OBL_REG_CTRL[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_STATUS = OBL_REG_STATUS[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_CFG = OBL_REG_CFG[OBL_APB_ADDR_W-1:2];
-  localparam reg_word_t REG_SHIFT_LEN = OBL_REG_SHIFT_LEN[OBL_APB_ADDR_W-1:2];
-  localparam reg_word_t REG_PATTERNS = OBL_REG_PATTERNS[OBL_APB_ADDR_W-1:2];
-  localparam reg_word_t REG_INTERVAL = OBL_REG_INTERVAL[OBL_APB_ADDR_W-1:2];
-  localparam reg_word_t REG_TIMING = OBL_REG_TIMING[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_STREAM_TIMEOUT = OBL_REG_STREAM_TIMEOUT[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_IRQ_STATUS = OBL_REG_IRQ_STATUS[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_IRQ_ENABLE = OBL_REG_IRQ_ENABLE[OBL_APB_ADDR_W-1:2];
@@ -70,6 +64,9 @@ module obm_lbist_apb
   localparam reg_word_t REG_FAIL_SIG = OBL_REG_FAIL_SIG[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_MASK = OBL_REG_MASK[OBL_APB_ADDR_W-1:2];
   localparam reg_word_t REG_EXP_SIG = OBL_REG_EXP_SIG[OBL_APB_ADDR_W-1:2];
+
+  // Words from ID to ABORTS, each selected by its own decode
+  localparam int unsigned NUM_FIXED = int'(REG_ABORTS) + 1;
 
   // Counter order, also their register order
   localparam int unsigned CNT_SESSIONS = 0;
@@ -95,6 +92,32 @@ module obm_lbist_apb
     return (old & ~mask) | (data & mask);
   endfunction
 
+  // Lay a configuration out as its register words
+  function automatic word_t cfg_word(obl_cfg_t value, int unsigned index);
+    unique case (index)
+      0: begin
+        return {
+          4'd0,
+          value.init_steps,
+          3'd0,
+          value.shift_div,
+          value.dead_post,
+          value.dead_pre,
+          1'b0,
+          value.capture,
+          2'd0,
+          value.stop_on_fail,
+          value.mode
+        };
+      end
+      1: return DATA_W'(value.shift_len);
+      2: return DATA_W'(value.patterns);
+      3: return DATA_W'(value.interval);
+      4: return {value.ack_timeout, value.reset_cycles, value.settle};
+      default: return DATA_W'(value.stream_timeout);
+    endcase
+  endfunction
+
   // Transfer phases
   typedef enum logic [1:0] {
     PH_IDLE,
@@ -102,208 +125,204 @@ module obm_lbist_apb
     PH_DONE
   } phase_e;
 
-  phase_e                      phase_q;
-  logic   [OBL_APB_ADDR_W-1:0] addr_q;
-  logic                        access_go;
+  phase_e phase_q;
+  logic   access_go;
 
   assign access_go = (phase_q == PH_ACCESS) && psel_i && penable_i;
 
-  // Decode the captured address
-  reg_word_t reg_word;
-  logic      aligned;
-  logic      fixed_hit;
-  logic      seed_hit;
-  logic      fail_hit;
-  logic      mask_hit;
-  logic      sig_hit;
-  logic      cfg_reg;
-  logic      xfer_error;
+  // Capture the address as one-hot fields: its 64-byte page, the 16-byte group in the page and
+  // the word in the group. Every register word is then an AND of three flops, which keeps the
+  // select logic in front of the thousand table bits shallow.
+  localparam int unsigned NUM_PAGES = 3;
+  localparam int unsigned SIG_PAGE = int'(REG_EXP_SIG) / 16;
+  localparam int unsigned SIG_PAGES = (NUM_SIGS + 3) / 4;
 
-  assign reg_word = addr_q[OBL_APB_ADDR_W-1:2];
-  assign aligned = (addr_q[1:0] == 2'b00);
-  assign fixed_hit = (reg_word <= REG_ABORTS);
-  assign seed_hit = (reg_word[WORD_W-1:2] == REG_SEED[WORD_W-1:2]) && (32'(reg_word[1:0]) < SEED_WORDS);
-  assign fail_hit = (reg_word[WORD_W-1:2] == REG_FAIL_SIG[WORD_W-1:2]) && (32'(reg_word[1:0]) < SIG_WORDS);
-  assign mask_hit = (reg_word[WORD_W-1:4] == REG_MASK[WORD_W-1:4]) && (32'(reg_word[3:0]) < MASK_WORDS);
-  assign sig_hit = (reg_word[WORD_W-1:6] == REG_EXP_SIG[WORD_W-1:6]) &&
-      (32'(reg_word[5:2]) < NUM_SIGS) && (32'(reg_word[1:0]) < SIG_WORDS);
-  assign cfg_reg = ((reg_word >= REG_CFG) && (reg_word <= REG_STREAM_TIMEOUT)) || seed_hit || mask_hit || sig_hit;
+  logic                                 aligned_q;
+  logic [ NUM_PAGES-1:0]                page_q;
+  logic [ SIG_PAGES-1:0]                sig_page_q;
+  logic [           3:0]                group_q;
+  logic [           3:0]                word_q;
+
+  // Decode the captured address
+  logic                                 aligned;
+  logic                                 fixed_hit;
+  logic                                 seed_hit;
+  logic                                 fail_hit;
+  logic                                 mask_hit;
+  logic                                 sig_hit;
+  logic                                 cfg_reg;
+  logic                                 xfer_error;
+
+  // Select one word in each region
+  logic [ NUM_FIXED-1:0]                fixed_sel;
+  logic [SEED_WORDS-1:0]                seed_sel;
+  logic [ SIG_WORDS-1:0]                fail_sel;
+  logic [MASK_WORDS-1:0]                mask_sel;
+  logic [  NUM_SIGS-1:0][SIG_WORDS-1:0] sig_sel;
+
+  for (genvar i = 0; i < NUM_FIXED; i++) begin : g_fixed_sel
+    assign fixed_sel[i] = page_q[i/16] && group_q[(i/4)%4] && word_q[i%4];
+  end
+
+  for (genvar w = 0; w < SEED_WORDS; w++) begin : g_seed_sel
+    localparam int unsigned INDEX = int'(REG_SEED) + w;
+
+    assign seed_sel[w] = page_q[INDEX/16] && group_q[(INDEX/4)%4] && word_q[INDEX%4];
+  end
+
+  for (genvar w = 0; w < SIG_WORDS; w++) begin : g_fail_sel
+    localparam int unsigned INDEX = int'(REG_FAIL_SIG) + w;
+
+    assign fail_sel[w] = page_q[INDEX/16] && group_q[(INDEX/4)%4] && word_q[INDEX%4];
+  end
+
+  for (genvar w = 0; w < MASK_WORDS; w++) begin : g_mask_sel
+    localparam int unsigned INDEX = int'(REG_MASK) + w;
+
+    assign mask_sel[w] = page_q[INDEX/16] && group_q[(INDEX/4)%4] && word_q[INDEX%4];
+  end
+
+  for (genvar s = 0; s < NUM_SIGS; s++) begin : g_sig_sel
+    for (genvar w = 0; w < SIG_WORDS; w++) begin : g_word
+      assign sig_sel[s][w] = sig_page_q[s/4] && group_q[s%4] && word_q[w];
+    end
+  end
+
+  assign aligned = aligned_q;
+  assign fixed_hit = |fixed_sel;
+  assign seed_hit = |seed_sel;
+  assign fail_hit = |fail_sel;
+  assign mask_hit = |mask_sel;
+  assign sig_hit = |sig_sel;
+  assign cfg_reg = (|fixed_sel[int'(REG_STREAM_TIMEOUT):int'(REG_CFG)]) || seed_hit || mask_hit || sig_hit;
   assign xfer_error = !aligned || !(fixed_hit || seed_hit || fail_hit || mask_hit || sig_hit) ||
       (pwrite_i && !pprot_i[0]);
 
   // Hold the register fields
-  obl_cfg_t                                  cfg_q;
-  logic        [     RING_W-1:0]             seed_q;
-  logic        [ NUM_CHAINS-1:0]             mask_q;
-  logic        [   NUM_SIGS-1:0][MISR_W-1:0] sigs_q;
-  logic        [OBL_NUM_IRQ-1:0]             irq_status_q;
-  logic        [OBL_NUM_IRQ-1:0]             irq_enable_q;
-  word_t                                     count_q      [   NUM_COUNTS];
-  logic                                      done_q;
-  logic                                      pass_q;
-  obl_result_e                               result_q;
+  obl_cfg_t                                                cfg_q;
+  logic     [   SEED_WORDS-1:0][   DATA_W-1:0]             seed_q;
+  logic     [   NUM_CHAINS-1:0]                            mask_q;
+  logic     [     NUM_SIGS-1:0][SIG_WORDS-1:0][DATA_W-1:0] sigs_q;
+  logic     [  OBL_NUM_IRQ-1:0]                            irq_status_q;
+  logic     [  OBL_NUM_IRQ-1:0]                            irq_enable_q;
+  word_t                                                   count_q      [NUM_COUNTS];
 
-  // Lay the configuration out as register words
-  word_t                                     cfg_words    [NUM_CFG_WORDS];
+  // Lay the tables out as register words
+  word_t    [NUM_CFG_WORDS-1:0]                            cfg_words;
+  word_t    [   MASK_WORDS-1:0]                            mask_words;
 
-  assign cfg_words[0] = {
-    4'd0,
-    cfg_q.init_steps,
-    3'd0,
-    cfg_q.shift_div,
-    cfg_q.dead_post,
-    cfg_q.dead_pre,
-    1'b0,
-    cfg_q.capture,
-    2'd0,
-    cfg_q.stop_on_fail,
-    cfg_q.mode
-  };
-  assign cfg_words[1] = DATA_W'(cfg_q.shift_len);
-  assign cfg_words[2] = DATA_W'(cfg_q.patterns);
-  assign cfg_words[3] = DATA_W'(cfg_q.interval);
-  assign cfg_words[4] = {cfg_q.ack_timeout, cfg_q.reset_cycles, cfg_q.settle};
-  assign cfg_words[5] = DATA_W'(cfg_q.stream_timeout);
-
-  // Widen the tables to the largest build, so every word index is in range
-  logic [MAX_W_WORDS-1:0][DATA_W-1:0] seed_view;
-  logic [MAX_W_WORDS-1:0][DATA_W-1:0] fail_view;
-  logic [MAX_MASK_WORDS-1:0][DATA_W-1:0] mask_view;
-  logic [OBL_MAX_SIGS-1:0][MAX_W_WORDS-1:0][DATA_W-1:0] sig_view;
-
-  assign seed_view = (MAX_W_WORDS * DATA_W)'(seed_q);
-  assign fail_view = (MAX_W_WORDS * DATA_W)'(ctl.fail_sig);
-  assign mask_view = (MAX_MASK_WORDS * DATA_W)'(mask_q);
-
-  for (genvar s = 0; s < OBL_MAX_SIGS; s++) begin : g_sig_view
-    if (s < NUM_SIGS) begin : g_used
-      assign sig_view[s] = (MAX_W_WORDS * DATA_W)'(sigs_q[s]);
-    end else begin : g_unused
-      assign sig_view[s] = '0;
-    end
+  for (genvar i = 0; i < NUM_CFG_WORDS; i++) begin : g_cfg_words
+    assign cfg_words[i] = cfg_word(cfg_q, i);
   end
 
-  // Show the session status. DONE, PASS and RESULT follow done_o and pass_o. They are set with
-  // the done strobe and cleared when the next session turns busy.
-  logic        status_done;
-  logic        status_pass;
-  obl_result_e status_result;
-  word_t       status_word;
+  assign mask_words = MASK_BITS'(mask_q);
 
-  assign status_done   = !ctl.busy && (done_q || ctl.done);
-  assign status_pass   = status_done && (ctl.done ? (ctl.result == OBL_RESULT_PASSED) : pass_q);
-  assign status_result = ctl.busy ? OBL_RESULT_NONE : (ctl.done ? ctl.result : result_q);
-  assign status_word   = {21'd0, status_result, 1'b0, ctl.phase, 1'b0, status_pass, status_done, ctl.busy};
+  // Show the session status. ctl.result is NONE from the CHECK cycle of a session until its done
+  // strobe, which is when done_o is low, so DONE and PASS are decoded from it.
+  logic  status_done;
+  logic  status_pass;
+  word_t status_word;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      done_q   <= 1'b0;
-      pass_q   <= 1'b0;
-      result_q <= OBL_RESULT_NONE;
-    end else begin
-      done_q   <= status_done;
-      pass_q   <= status_pass;
-      result_q <= status_result;
-    end
-  end
+  assign status_done = (ctl.result != OBL_RESULT_NONE);
+  assign status_pass = (ctl.result == OBL_RESULT_PASSED);
+  assign status_word = {21'd0, ctl.result, 1'b0, ctl.phase, 1'b0, status_pass, status_done, ctl.busy};
 
-  // Select the fixed register words
-  word_t fixed_data;
+  // Lay out the fixed register words, with CTRL at 0
+  word_t fixed_words[NUM_FIXED];
 
   always_comb begin
-    unique case (reg_word)
-      REG_ID: fixed_data = OBL_ID;
-      REG_CAPS0: fixed_data = CAPS0_VALUE;
-      REG_CAPS1: fixed_data = CAPS1_VALUE;
-      REG_STATUS: fixed_data = status_word;
-      REG_CFG: fixed_data = cfg_words[0];
-      REG_SHIFT_LEN: fixed_data = cfg_words[1];
-      REG_PATTERNS: fixed_data = cfg_words[2];
-      REG_INTERVAL: fixed_data = cfg_words[3];
-      REG_TIMING: fixed_data = cfg_words[4];
-      REG_STREAM_TIMEOUT: fixed_data = cfg_words[5];
-      REG_IRQ_STATUS: fixed_data = DATA_W'(irq_status_q);
-      REG_IRQ_ENABLE: fixed_data = DATA_W'(irq_enable_q);
-      REG_APPLIED: fixed_data = DATA_W'(ctl.applied);
-      REG_CYCLES: fixed_data = ctl.cycles;
-      REG_CHECKPOINTS: begin
-        fixed_data = {11'd0, ctl.first_fail, 3'd0, ctl.failed, 3'd0, ctl.compared};
-      end
-      REG_SESSIONS: fixed_data = count_q[CNT_SESSIONS];
-      REG_FAILS: fixed_data = count_q[CNT_FAILS];
-      REG_ABORTS: fixed_data = count_q[CNT_ABORTS];
-      default: fixed_data = '0;
-    endcase
+    for (int unsigned i = 0; i < NUM_FIXED; i++) fixed_words[i] = '0;
+    fixed_words[int'(REG_ID)] = OBL_ID;
+    fixed_words[int'(REG_CAPS0)] = CAPS0_VALUE;
+    fixed_words[int'(REG_CAPS1)] = CAPS1_VALUE;
+    fixed_words[int'(REG_STATUS)] = status_word;
+    fixed_words[int'(REG_IRQ_STATUS)] = DATA_W'(irq_status_q);
+    fixed_words[int'(REG_IRQ_ENABLE)] = DATA_W'(irq_enable_q);
+    fixed_words[int'(REG_APPLIED)] = DATA_W'(ctl.applied);
+    fixed_words[int'(REG_CYCLES)] = ctl.cycles;
+    fixed_words[int'(REG_CHECKPOINTS)] = {11'd0, ctl.first_fail, 3'd0, ctl.failed, 3'd0, ctl.compared};
+    fixed_words[int'(REG_SESSIONS)] = count_q[CNT_SESSIONS];
+    fixed_words[int'(REG_FAILS)] = count_q[CNT_FAILS];
+    fixed_words[int'(REG_ABORTS)] = count_q[CNT_ABORTS];
   end
 
-  // Select the read word by region
+  // OR the selected word of every region together. A one-hot AND-OR costs far less than the
+  // multiplexer trees of indexed reads, because no library cell is a 2:1 multiplexer.
   word_t read_data;
 
   always_comb begin
-    if (seed_hit) begin
-      read_data = seed_view[reg_word[1:0]];
-    end else if (fail_hit) begin
-      read_data = fail_view[reg_word[1:0]];
-    end else if (mask_hit) begin
-      read_data = mask_view[reg_word[3:0]];
-    end else if (sig_hit) begin
-      read_data = sig_view[reg_word[5:2]][reg_word[1:0]];
-    end else begin
-      read_data = fixed_data;
+    read_data = '0;
+    for (int unsigned i = 0; i < NUM_FIXED; i++) read_data |= fixed_words[i] & {DATA_W{fixed_sel[i]}};
+    for (int unsigned i = 0; i < NUM_CFG_WORDS; i++) begin
+      read_data |= cfg_words[i] & {DATA_W{fixed_sel[int'(REG_CFG)+i]}};
+    end
+    for (int unsigned w = 0; w < SEED_WORDS; w++) read_data |= seed_q[w] & {DATA_W{seed_sel[w]}};
+    for (int unsigned w = 0; w < SIG_WORDS; w++) begin
+      read_data |= ctl.fail_sig[DATA_W*w+:DATA_W] & {DATA_W{fail_sel[w]}};
+    end
+    for (int unsigned w = 0; w < MASK_WORDS; w++) read_data |= mask_words[w] & {DATA_W{mask_sel[w]}};
+    for (int unsigned s = 0; s < NUM_SIGS; s++) begin
+      for (int unsigned w = 0; w < SIG_WORDS; w++) read_data |= sigs_q[s][w] & {DATA_W{sig_sel[s][w]}};
     end
   end
 
   // Step the transfer. The address is taken in the setup cycle, or in the first cycle out of
   // reset for a transfer already in its access phase, so that transfer is taken up again.
-  logic  pslverr_q;
-  word_t prdata_q;
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      phase_q   <= PH_IDLE;
-      addr_q    <= '0;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
+      phase_q <= PH_IDLE;
     end else begin
       unique case (phase_q)
-        PH_IDLE: begin
-          if (psel_i) begin
-            phase_q <= PH_ACCESS;
-            addr_q  <= paddr_i;
-          end
-        end
-        PH_ACCESS: begin
-          if (!access_go) begin
-            phase_q <= PH_IDLE;
-          end else begin
-            phase_q   <= PH_DONE;
-            pslverr_q <= xfer_error;
-            prdata_q  <= (xfer_error || pwrite_i) ? '0 : read_data;
-          end
-        end
-        default: begin
-          phase_q   <= PH_IDLE;
-          pslverr_q <= 1'b0;
-          prdata_q  <= '0;
-        end
+        PH_IDLE:   phase_q <= psel_i ? PH_ACCESS : PH_IDLE;
+        PH_ACCESS: phase_q <= access_go ? PH_DONE : PH_IDLE;
+        default:   phase_q <= PH_IDLE;
       endcase
     end
   end
 
-  // Register the write for the completing cycle
-  logic      write_q;
-  logic      write_cfg_q;
-  reg_word_t write_word_q;
+  // The address fields are data that phase_q qualifies, so they are not reset
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == PH_IDLE) && psel_i) begin
+      aligned_q <= (paddr_i[1:0] == 2'b00);
+      for (int unsigned p = 0; p < NUM_PAGES; p++) begin
+        page_q[p] <= (paddr_i[OBL_APB_ADDR_W-1:6] == 6'(p));
+      end
+      for (int unsigned p = 0; p < SIG_PAGES; p++) begin
+        sig_page_q[p] <= (paddr_i[OBL_APB_ADDR_W-1:6] == 6'(SIG_PAGE + p));
+      end
+      for (int unsigned g = 0; g < 4; g++) begin
+        group_q[g] <= (paddr_i[5:4] == 2'(g));
+        word_q[g]  <= (paddr_i[3:2] == 2'(g));
+      end
+    end
+  end
+
+  // Register the answer for the completing cycle, and 0 in every other cycle
+  logic  read_take;
+  logic  pslverr_q;
+  word_t prdata_q;
+
+  assign read_take = access_go && !xfer_error && !pwrite_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      write_q      <= 1'b0;
-      write_cfg_q  <= 1'b0;
-      write_word_q <= '0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
     end else begin
-      write_q      <= access_go && pwrite_i && !xfer_error;
-      write_cfg_q  <= access_go && pwrite_i && !xfer_error && cfg_reg;
-      write_word_q <= reg_word;
+      pslverr_q <= access_go && xfer_error;
+      prdata_q  <= read_take ? read_data : '0;
+    end
+  end
+
+  // Register the write for the completing cycle, the only cycle in which write_q is high. The
+  // address fields hold until then.
+  logic write_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= access_go && pwrite_i && !xfer_error;
     end
   end
 
@@ -311,102 +330,82 @@ module obm_lbist_apb
   // busy in the completing cycle itself, so the error is decided there and not a cycle early.
   logic cfg_refused;
 
-  assign cfg_refused = write_cfg_q && ctl.busy;
+  assign cfg_refused = write_q && cfg_reg && ctl.busy;
   assign pready_o    = (phase_q == PH_DONE) && rst_ni;
   assign pslverr_o   = pready_o && (pslverr_q || cfg_refused);
   assign prdata_o    = prdata_q;
 
-  // Apply writes in the cycle where pready_o is high, with the data still on the bus
-  logic  write_done;
+  // Apply writes in the cycle where pready_o is high, with the data still on the bus. A CFG word
+  // takes cfg_mask, which is empty while a session runs.
   word_t write_mask;
+  word_t cfg_mask;
 
-  assign write_done = write_q && (phase_q == PH_DONE) && !cfg_refused;
-  assign write_mask = strobe_mask(pstrb_i);
+  assign write_mask = write_q ? strobe_mask(pstrb_i) : '0;
+  assign cfg_mask   = ctl.busy ? '0 : write_mask;
 
   // Merge the strobed bytes into the configuration words
-  word_t cfg_next_words[NUM_CFG_WORDS];
+  word_t [NUM_CFG_WORDS-1:0] cfg_next;
 
   for (genvar i = 0; i < NUM_CFG_WORDS; i++) begin : g_cfg_next
-    assign cfg_next_words[i] = merge_bytes(cfg_words[i], pwdata_i, write_mask);
+    assign cfg_next[i] = merge_bytes(cfg_words[i], pwdata_i, cfg_mask & {DATA_W{fixed_sel[int'(REG_CFG)+i]}});
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cfg_q <= DEFAULT_CFG;
-    end else if (write_done) begin
-      unique case (write_word_q)
-        REG_CFG: begin
-          cfg_q.mode         <= cfg_next_words[0][0];
-          cfg_q.stop_on_fail <= cfg_next_words[0][1];
-          cfg_q.capture      <= cfg_next_words[0][6:4];
-          cfg_q.dead_pre     <= cfg_next_words[0][11:8];
-          cfg_q.dead_post    <= cfg_next_words[0][15:12];
-          cfg_q.shift_div    <= cfg_next_words[0][20:16];
-          cfg_q.init_steps   <= cfg_next_words[0][27:24];
-        end
-        REG_SHIFT_LEN:      cfg_q.shift_len <= cfg_next_words[1][OBL_SHIFT_W-1:0];
-        REG_PATTERNS:       cfg_q.patterns <= cfg_next_words[2][OBL_PATTERN_W-1:0];
-        REG_INTERVAL:       cfg_q.interval <= cfg_next_words[3][OBL_PATTERN_W-1:0];
-        REG_TIMING: begin
-          cfg_q.settle       <= cfg_next_words[4][7:0];
-          cfg_q.reset_cycles <= cfg_next_words[4][15:8];
-          cfg_q.ack_timeout  <= cfg_next_words[4][31:16];
-        end
-        REG_STREAM_TIMEOUT: cfg_q.stream_timeout <= cfg_next_words[5][15:0];
-        default:            ;
-      endcase
+    end else begin
+      cfg_q.mode           <= cfg_next[0][0];
+      cfg_q.stop_on_fail   <= cfg_next[0][1];
+      cfg_q.capture        <= cfg_next[0][6:4];
+      cfg_q.dead_pre       <= cfg_next[0][11:8];
+      cfg_q.dead_post      <= cfg_next[0][15:12];
+      cfg_q.shift_div      <= cfg_next[0][20:16];
+      cfg_q.init_steps     <= cfg_next[0][27:24];
+      cfg_q.shift_len      <= cfg_next[1][OBL_SHIFT_W-1:0];
+      cfg_q.patterns       <= cfg_next[2][OBL_PATTERN_W-1:0];
+      cfg_q.interval       <= cfg_next[3][OBL_PATTERN_W-1:0];
+      cfg_q.settle         <= cfg_next[4][7:0];
+      cfg_q.reset_cycles   <= cfg_next[4][15:8];
+      cfg_q.ack_timeout    <= cfg_next[4][31:16];
+      cfg_q.stream_timeout <= cfg_next[5][15:0];
     end
   end
 
   // Write the seed, mask and signature words by byte
-  logic [MAX_W_WORDS*DATA_W-1:0] seed_next;
-  logic [         MASK_BITS-1:0] mask_next;
-
-  always_comb begin
-    seed_next = (MAX_W_WORDS * DATA_W)'(seed_q);
-    for (int unsigned w = 0; w < SEED_WORDS; w++) begin
-      if (write_done && (write_word_q == REG_SEED + reg_word_t'(w))) begin
-        seed_next[DATA_W*w+:DATA_W] = merge_bytes(seed_next[DATA_W*w+:DATA_W], pwdata_i, write_mask);
+  for (genvar w = 0; w < SEED_WORDS; w++) begin : g_seed
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        seed_q[w] <= DEFAULT_SEED[DATA_W*w+:DATA_W];
+      end else begin
+        seed_q[w] <= merge_bytes(seed_q[w], pwdata_i, cfg_mask & {DATA_W{seed_sel[w]}});
       end
     end
   end
 
-  always_comb begin
-    mask_next = MASK_BITS'(mask_q);
-    for (int unsigned w = 0; w < MASK_WORDS; w++) begin
-      if (write_done && (write_word_q == REG_MASK + reg_word_t'(w))) begin
-        mask_next[DATA_W*w+:DATA_W] = merge_bytes(mask_next[DATA_W*w+:DATA_W], pwdata_i, write_mask);
-      end
-    end
-  end
+  for (genvar w = 0; w < MASK_WORDS; w++) begin : g_mask
+    localparam int unsigned BITS = (NUM_CHAINS - DATA_W * w < DATA_W) ? NUM_CHAINS - DATA_W * w : DATA_W;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      seed_q <= DEFAULT_SEED[RING_W-1:0];
-      mask_q <= DEFAULT_MASK[NUM_CHAINS-1:0];
-    end else begin
-      seed_q <= seed_next[RING_W-1:0];
-      mask_q <= mask_next[NUM_CHAINS-1:0];
+    logic [BITS-1:0] load;
+
+    assign load = cfg_mask[BITS-1:0] & {BITS{mask_sel[w]}};
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        mask_q[DATA_W*w+:BITS] <= DEFAULT_MASK[DATA_W*w+:BITS];
+      end else begin
+        mask_q[DATA_W*w+:BITS] <= (mask_q[DATA_W*w+:BITS] & ~load) | (pwdata_i[BITS-1:0] & load);
+      end
     end
   end
 
   for (genvar s = 0; s < NUM_SIGS; s++) begin : g_sig
-    logic [MISR_W-1:0] sig_next;
-
-    always_comb begin
-      sig_next = sigs_q[s];
-      for (int unsigned w = 0; w < SIG_WORDS; w++) begin
-        if (write_done && (write_word_q == REG_EXP_SIG + reg_word_t'(4 * s + w))) begin
-          sig_next[DATA_W*w+:DATA_W] = merge_bytes(sig_next[DATA_W*w+:DATA_W], pwdata_i, write_mask);
+    for (genvar w = 0; w < SIG_WORDS; w++) begin : g_word
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          sigs_q[s][w] <= DEFAULT_SIGS[s][DATA_W*w+:DATA_W];
+        end else begin
+          sigs_q[s][w] <= merge_bytes(sigs_q[s][w], pwdata_i, cfg_mask & {DATA_W{sig_sel[s][w]}});
         end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        sigs_q[s] <= DEFAULT_SIGS[s][MISR_W-1:0];
-      end else begin
-        sigs_q[s] <= sig_next;
       end
     end
   end
@@ -420,7 +419,7 @@ module obm_lbist_apb
   // Pulse the commands in the cycle after the CTRL write
   logic ctrl_write;
 
-  assign ctrl_write = write_done && (write_word_q == REG_CTRL) && pstrb_i[0];
+  assign ctrl_write = fixed_sel[int'(REG_CTRL)] && write_mask[0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -453,10 +452,9 @@ module obm_lbist_apb
   logic [OBL_NUM_IRQ-1:0] irq_status_next;
   logic [OBL_NUM_IRQ-1:0] irq_enable_next;
 
-  assign irq_clear = (write_done && (write_word_q == REG_IRQ_STATUS)) ?
-      (pwdata_i[OBL_NUM_IRQ-1:0] & write_mask[OBL_NUM_IRQ-1:0]) : '0;
+  assign irq_clear = fixed_sel[int'(REG_IRQ_STATUS)] ? (pwdata_i[OBL_NUM_IRQ-1:0] & write_mask[OBL_NUM_IRQ-1:0]) : '0;
   assign irq_status_next = (irq_status_q & ~irq_clear) | irq_set;
-  assign irq_enable_next = (write_done && (write_word_q == REG_IRQ_ENABLE) && pstrb_i[0]) ?
+  assign irq_enable_next = (fixed_sel[int'(REG_IRQ_ENABLE)] && write_mask[0]) ?
       pwdata_i[OBL_NUM_IRQ-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i) begin
@@ -475,7 +473,7 @@ module obm_lbist_apb
   for (genvar i = 0; i < NUM_COUNTS; i++) begin : g_count
     logic clear;
 
-    assign clear = write_done && (write_word_q == REG_SESSIONS + reg_word_t'(i)) && (pstrb_i != '0);
+    assign clear = fixed_sel[int'(REG_SESSIONS)+i] && (write_mask != '0);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin

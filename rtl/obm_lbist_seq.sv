@@ -20,7 +20,6 @@ module obm_lbist_seq
 );
 
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned DIV_W = 5;
   localparam int unsigned INIT_W = 4;
 
   typedef enum logic [3:0] {
@@ -45,11 +44,9 @@ module obm_lbist_seq
   logic                           compact_q;
   logic                           lost_q;
 
-  // Phase, step and shift counters with their last flags
+  // Phase counter, which also divides the steps, and the step and shift counts with their last flags
   logic       [      COUNT_W-1:0] count_q;
   logic                           count_last_q;
-  logic       [        DIV_W-1:0] div_q;
-  logic                           div_last_q;
   logic       [       INIT_W-1:0] init_left_q;
   logic       [     SHIFT_CW-1:0] shift_left_q;
   logic                           shift_next_last_q;
@@ -86,11 +83,11 @@ module obm_lbist_seq
   logic                           granted;
   logic                           init_pending;
   logic                           count_run;
+  logic                           count_step;
   logic                           count_load;
   logic       [      COUNT_W-1:0] count_value;
   logic                           count_value_one;
   logic                           count_last_d;
-  logic                           div_last_d;
   logic                           step_start;
   logic                           init_start;
   logic                           shift_start;
@@ -128,8 +125,8 @@ module obm_lbist_seq
   // Find a due stream step
   assign init_pending = (init_left_q != '0);
   assign due = ((state_q == SEQ_SETTLE || (state_q == SEQ_DEAD_POST && more_q)) && count_last_q) ||
-      (state_q == SEQ_INIT && div_last_q) ||
-      (state_q == SEQ_SHIFT && div_last_q && !final_q && !shift_last_q) || (state_q == SEQ_WAIT);
+      (state_q == SEQ_INIT && count_last_q) ||
+      (state_q == SEQ_SHIFT && count_last_q && !final_q && !shift_last_q) || (state_q == SEQ_WAIT);
   assign granted = !det_q || chan.valid;
 
   // Choose the next cycle
@@ -155,14 +152,14 @@ module obm_lbist_seq
         end
       end
       SEQ_SHIFT: begin
-        if (div_last_q && shift_last_q) begin
+        if (count_last_q && shift_last_q) begin
           state_d         = final_q ? SEQ_STOP : SEQ_DEAD_PRE;
           count_load      = 1'b1;
           count_value     = COUNT_W'(cfg.cfg.dead_pre);
           count_value_one = dead_pre_one;
           load_end        = !final_q;
           unload_end      = final_q;
-        end else if (div_last_q && final_q) begin
+        end else if (count_last_q && final_q) begin
           step_start  = 1'b1;
           shift_start = 1'b1;
         end
@@ -242,54 +239,46 @@ module obm_lbist_seq
     end
   end
 
-  // Precompute the last cycles
+  // Precompute the last cycles. The phase counter also divides the shifts, because INIT and
+  // SHIFT never overlap a counted phase: every counted phase starts with count_load and every
+  // step with step_start.
   assign count_run = state_q inside {SEQ_SETTLE, SEQ_DEAD_PRE, SEQ_CAPTURE, SEQ_DEAD_POST,
                                      SEQ_STOP, SEQ_RESET, SEQ_RESET_SETTLE};
+  assign count_step = count_run || (state_q == SEQ_INIT) || (state_q == SEQ_SHIFT);
 
   always_comb begin
     if (count_load) begin
       count_last_d = count_value_one;
-    end else if (count_run) begin
+    end else if (step_start) begin
+      count_last_d = shift_div_one;
+    end else if (count_step) begin
       count_last_d = (count_q == COUNT_W'(2));
     end else begin
       count_last_d = count_last_q;
     end
   end
 
-  always_comb begin
-    if (step_start) begin
-      div_last_d = shift_div_one;
-    end else if (state_q == SEQ_INIT || state_q == SEQ_SHIFT) begin
-      div_last_d = (div_q == DIV_W'(2));
-    end else begin
-      div_last_d = div_last_q;
-    end
-  end
-
-  assign pulse_d = (state_d == SEQ_SHIFT) && div_last_d;
+  assign pulse_d = (state_d == SEQ_SHIFT) && count_last_d;
 
   // Sequence registers
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q      <= SEQ_IDLE;
-      count_q      <= '0;
       count_last_q <= 1'b0;
-      div_q        <= '0;
-      div_last_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
       count_last_q <= count_last_d;
-      div_last_q   <= div_last_d;
-      if (count_load) begin
-        count_q <= count_value;
-      end else if (count_run) begin
-        count_q <= count_q - 1'b1;
-      end
-      if (step_start) begin
-        div_q <= cfg.cfg.shift_div;
-      end else if (state_q == SEQ_INIT || state_q == SEQ_SHIFT) begin
-        div_q <= div_q - 1'b1;
-      end
+    end
+  end
+
+  // The count is loaded before every phase and step, so it is not reset
+  always_ff @(posedge clk_i) begin
+    if (count_load) begin
+      count_q <= count_value;
+    end else if (step_start) begin
+      count_q <= COUNT_W'(cfg.cfg.shift_div);
+    end else if (count_step) begin
+      count_q <= count_q - 1'b1;
     end
   end
 
@@ -312,27 +301,32 @@ module obm_lbist_seq
     end
   end
 
-  // Count init steps and shifts
+  // Count init steps and shifts. The counts are loaded in SEQ_IDLE, which the reset enters, so
+  // only their flags are reset.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      init_left_q       <= '0;
-      shift_left_q      <= '0;
-      shift_next_last_q <= 1'b0;
-      shift_last_q      <= 1'b0;
-    end else if (state_q == SEQ_IDLE || load_end) begin
-      init_left_q       <= det_cfg ? cfg.cfg.init_steps : '0;
-      shift_left_q      <= SHIFT_CW'(cfg.cfg.shift_len);
-      shift_next_last_q <= shift_len_one;
-      shift_last_q      <= 1'b0;
+    if (state_q == SEQ_IDLE || load_end) begin
+      init_left_q  <= det_cfg ? cfg.cfg.init_steps : '0;
+      shift_left_q <= SHIFT_CW'(cfg.cfg.shift_len);
     end else begin
       if (init_start) begin
         init_left_q <= init_left_q - 1'b1;
       end
       if (shift_start) begin
-        shift_left_q      <= shift_left_q - 1'b1;
-        shift_next_last_q <= (shift_left_q == SHIFT_CW'(2));
-        shift_last_q      <= shift_next_last_q;
+        shift_left_q <= shift_left_q - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shift_next_last_q <= 1'b0;
+      shift_last_q      <= 1'b0;
+    end else if (state_q == SEQ_IDLE || load_end) begin
+      shift_next_last_q <= shift_len_one;
+      shift_last_q      <= 1'b0;
+    end else if (shift_start) begin
+      shift_next_last_q <= (shift_left_q == SHIFT_CW'(2));
+      shift_last_q      <= shift_next_last_q;
     end
   end
 
@@ -340,21 +334,22 @@ module obm_lbist_seq
   // flag is registered from the count a cycle later, long before a gap or the next load needs it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pattern_left_q  <= '0;
-      more_q          <= 1'b0;
-      interval_left_q <= '0;
-      interval_hit_q  <= 1'b0;
+      more_q         <= 1'b0;
+      interval_hit_q <= 1'b0;
     end else begin
       more_q         <= (pattern_left_q != '0);
       interval_hit_q <= (interval_left_q == OBL_PATTERN_W'(1));
-      if (state_q == SEQ_IDLE) begin
-        pattern_left_q  <= cfg.cfg.patterns;
-        interval_left_q <= cfg.cfg.interval;
-      end else if (load_end) begin
-        pattern_left_q <= pattern_left_q - 1'b1;
-        if (compact_q) begin
-          interval_left_q <= interval_hit_q ? cfg.cfg.interval : interval_left_q - 1'b1;
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SEQ_IDLE) begin
+      pattern_left_q  <= cfg.cfg.patterns;
+      interval_left_q <= cfg.cfg.interval;
+    end else if (load_end) begin
+      pattern_left_q <= pattern_left_q - 1'b1;
+      if (compact_q) begin
+        interval_left_q <= interval_hit_q ? cfg.cfg.interval : interval_left_q - 1'b1;
       end
     end
   end
@@ -393,7 +388,7 @@ module obm_lbist_seq
       checkpoint_arm_q <= 1'b0;
       checkpoint_q     <= 1'b0;
     end else begin
-      hold_q           <= (state_d == SEQ_SHIFT) && !div_last_d && !final_q && !final_start;
+      hold_q           <= (state_d == SEQ_SHIFT) && !count_last_d && !final_q && !final_start;
       take_q           <= pulse_d;
       unload_q         <= pulse_d && compact_q;
       applied_q        <= (state_d == SEQ_CAPTURE) && count_last_d;

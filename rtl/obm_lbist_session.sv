@@ -24,7 +24,6 @@ module obm_lbist_session
     output logic                           pass_o
 );
 
-  localparam int unsigned SIG_INDEX_W = (NUM_SIGS > 1) ? obl_log2(NUM_SIGS) : 1;
   localparam int unsigned LIMIT_W = OBL_PATTERN_W + OBL_SIG_IDX_W;
   localparam int unsigned TIMEOUT_W = 16;
 
@@ -39,12 +38,10 @@ module obm_lbist_session
   state_e                          state_q;
   logic                            start_prev_q;
   logic                            req_q;
-  logic        [    TIMEOUT_W-1:0] request_count_q;
   logic                            stopped_q;
   logic                            lost_q;
   obl_result_e                     cause_q;
 
-  logic        [       MISR_W-1:0] expected_q;
   logic                            mismatch_q;
   logic        [OBL_SIG_IDX_W-1:0] compared_q;
   logic        [OBL_SIG_IDX_W-1:0] failed_q;
@@ -59,6 +56,7 @@ module obm_lbist_session
   obl_result_e                     result_q;
 
   logic                            start_take;
+  logic                            check_fail;
   logic                            abort_now;
   logic                            stream_error;
   logic                            fail_stop;
@@ -74,7 +72,9 @@ module obm_lbist_session
   logic                            request_leave;
   logic                            compare_en;
   logic                            sig_match;
-  logic        [  SIG_INDEX_W-1:0] sig_index;
+  logic        [     NUM_SIGS-1:0] sig_sel;
+  logic        [       MISR_W-1:0] expected;
+  logic                            fail_seen;
   obl_result_e                     end_result;
   logic                            session_end;
 
@@ -120,6 +120,9 @@ module obm_lbist_session
     end
   end
 
+  // End the session in CHECK
+  assign check_fail = abort_now || stream_error || config_error;
+
   // Sequencer phases that take a stop or a lost acknowledge
   assign seq_window = (state_q == SESSION_RUN)
       && (seq.phase == OBL_PHASE_SETTLE || seq.phase == OBL_PHASE_LOOP);
@@ -143,7 +146,7 @@ module obm_lbist_session
   assign request_take = (state_q == SESSION_REQUEST) && req_q && cut_ack_i && !abort_now
       && !stream_error;
   assign request_timeout = (state_q == SESSION_REQUEST) && (cfg.cfg.ack_timeout != '0)
-      && (request_count_q == cfg.cfg.ack_timeout);
+      && (cycles_q[TIMEOUT_W-1:0] == cfg.cfg.ack_timeout);
   assign request_leave = (state_q == SESSION_REQUEST)
       && (abort_now || stream_error || (request_timeout && !request_take));
 
@@ -167,17 +170,16 @@ module obm_lbist_session
   // Session sequence and handshake
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q         <= SESSION_IDLE;
-      start_prev_q    <= 1'b0;
-      req_q           <= 1'b0;
-      request_count_q <= '0;
-      stopped_q       <= 1'b0;
-      lost_q          <= 1'b0;
-      cause_q         <= OBL_RESULT_NONE;
-      done_q          <= 1'b0;
-      done_pulse_q    <= 1'b0;
-      pass_q          <= 1'b0;
-      result_q        <= OBL_RESULT_NONE;
+      state_q      <= SESSION_IDLE;
+      start_prev_q <= 1'b0;
+      req_q        <= 1'b0;
+      stopped_q    <= 1'b0;
+      lost_q       <= 1'b0;
+      cause_q      <= OBL_RESULT_NONE;
+      done_q       <= 1'b0;
+      done_pulse_q <= 1'b0;
+      pass_q       <= 1'b0;
+      result_q     <= OBL_RESULT_NONE;
     end else begin
       start_prev_q <= start_i;
       done_pulse_q <= 1'b0;
@@ -197,7 +199,7 @@ module obm_lbist_session
 
         // End at once on an abort or a bad configuration, else raise the request
         SESSION_CHECK: begin
-          if (abort_now || stream_error || config_error) begin
+          if (check_fail) begin
             state_q      <= SESSION_IDLE;
             done_q       <= 1'b1;
             done_pulse_q <= 1'b1;
@@ -209,9 +211,8 @@ module obm_lbist_session
               result_q <= OBL_RESULT_CONFIG_ERROR;
             end
           end else begin
-            state_q         <= SESSION_REQUEST;
-            req_q           <= !cut_ack_i;
-            request_count_q <= TIMEOUT_W'(1);
+            state_q <= SESSION_REQUEST;
+            req_q   <= !cut_ack_i;
           end
         end
 
@@ -230,8 +231,7 @@ module obm_lbist_session
               cause_q <= OBL_RESULT_ACK_TIMEOUT;
             end
           end else begin
-            req_q           <= req_q || !cut_ack_i;
-            request_count_q <= request_count_q + 1'b1;
+            req_q <= req_q || !cut_ack_i;
           end
         end
 
@@ -268,25 +268,34 @@ module obm_lbist_session
     end
   end
 
-  // Preselect the expected signature of the next checkpoint
-  always_comb begin
-    sig_index = '0;
-    if (32'(compared_q) < NUM_SIGS) begin
-      sig_index = compared_q[SIG_INDEX_W-1:0];
+  // Select the expected signature of the next checkpoint. Index 0 also takes the counts at and
+  // above NUM_SIGS, which the configuration check keeps from any compare.
+  for (genvar i = 0; i < NUM_SIGS; i++) begin : g_sig_sel
+    if (i == 0) begin : g_first
+      assign sig_sel[i] = (compared_q == '0) || (32'(compared_q) >= NUM_SIGS);
+    end else begin : g_other
+      assign sig_sel[i] = (compared_q == OBL_SIG_IDX_W'(i));
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      expected_q <= '0;
-    end else if (state_q != SESSION_IDLE) begin
-      expected_q <= cfg.sigs[sig_index];
-    end
+  always_comb begin
+    expected = '0;
+    for (int unsigned i = 0; i < NUM_SIGS; i++) expected |= cfg.sigs[i] & {MISR_W{sig_sel[i]}};
   end
 
   // Compare at the checkpoint strobe, never after a stop
   assign compare_en = seq.checkpoint && (state_q == SESSION_RUN) && !stopped_q;
-  assign sig_match  = (sig.misr == expected_q);
+  assign sig_match  = (sig.misr == expected);
+
+  // Count the REQUEST cycles for the acknowledge timeout in cycles_q as well, because CYCLES
+  // starts only at SETTLE. The count is 1 in the first REQUEST cycle, reads 0 in REQUEST and is
+  // cleared when the session leaves CHECK or REQUEST.
+  logic cycles_step;
+  logic cycles_load;
+
+  assign cycles_step = (state_q == SESSION_CHECK) || (state_q == SESSION_REQUEST) ||
+      ((state_q == SESSION_RUN) && (cycles_q != '1));
+  assign cycles_load = ((state_q == SESSION_CHECK) && check_fail) || request_take || request_leave;
 
   // Session counters, cleared by the start
   always_ff @(posedge clk_i) begin
@@ -295,7 +304,6 @@ module obm_lbist_session
       compared_q   <= '0;
       failed_q     <= '0;
       first_fail_q <= '0;
-      fail_sig_q   <= '0;
       applied_q    <= '0;
       cycles_q     <= '0;
     end else if (start_take) begin
@@ -303,7 +311,6 @@ module obm_lbist_session
       compared_q   <= '0;
       failed_q     <= '0;
       first_fail_q <= '0;
-      fail_sig_q   <= '0;
       applied_q    <= '0;
       cycles_q     <= '0;
     end else begin
@@ -315,7 +322,6 @@ module obm_lbist_session
           failed_q <= failed_q + 1'b1;
           if (failed_q == '0) begin
             first_fail_q <= compared_q;
-            fail_sig_q   <= sig.misr;
           end
         end
       end
@@ -324,9 +330,21 @@ module obm_lbist_session
         applied_q <= applied_q + 1'b1;
       end
 
-      if (state_q == SESSION_RUN && cycles_q != '1) begin
+      if (cycles_load) begin
+        cycles_q <= '0;
+      end else if (cycles_step) begin
         cycles_q <= cycles_q + 1'b1;
       end
+    end
+  end
+
+  // Keep the MISR of the first failing checkpoint. The register follows the MISR until then and is
+  // not reset, because it is shown only while failed_q is nonzero.
+  assign fail_seen = (failed_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!fail_seen) begin
+      fail_sig_q <= sig.misr;
     end
   end
 
@@ -349,11 +367,11 @@ module obm_lbist_session
   assign ctl.done       = done_pulse_q;
   assign ctl.result     = result_q;
   assign ctl.applied    = applied_q;
-  assign ctl.cycles     = cycles_q;
+  assign ctl.cycles     = (state_q == SESSION_REQUEST) ? '0 : cycles_q;
   assign ctl.compared   = compared_q;
   assign ctl.failed     = failed_q;
   assign ctl.first_fail = first_fail_q;
-  assign ctl.fail_sig   = fail_sig_q;
+  assign ctl.fail_sig   = fail_sig_q & {MISR_W{fail_seen}};
 
   assign cut_req_o = req_q;
   assign done_o    = done_q;
