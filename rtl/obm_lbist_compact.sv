@@ -24,39 +24,42 @@ module obm_lbist_compact
   localparam int unsigned PADDED = ROWS * MISR_W;
 
   logic [NUM_CHAINS-1:0] so_q;
-  logic [NUM_CHAINS-1:0] active_mask_q;
+  logic [NUM_CHAINS-1:0] unmasked_q;
   logic                  misr_en_q;
   logic [    MISR_W-1:0] misr_q;
-  logic [NUM_CHAINS-1:0] kept;
   logic [    PADDED-1:0] kept_padded;
   logic [    MISR_W-1:0] misr_in;
   logic [    MISR_W-1:0] misr_next;
 
-  // Register the chain outputs of a shift pulse and enable the MISR a cycle later
+  // Register the unmasked chain outputs of a shift pulse. The mask is applied here rather than
+  // at the MISR a cycle later, which is the same mask because mask_next never comes with take.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      so_q      <= '0;
-      misr_en_q <= 1'b0;
-    end else begin
-      misr_en_q <= step.take && step.unload;
-      if (step.take) begin
-        so_q <= chain_so_i;
-      end
+    if (step.take) begin
+      so_q <= chain_so_i & unmasked_q;
     end
   end
 
-  // Switch the active mask after a load
+  // Enable the MISR a cycle after the pulse
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      active_mask_q <= '0;
+      misr_en_q <= 1'b0;
+    end else begin
+      misr_en_q <= step.take && step.unload;
+    end
+  end
+
+  // Switch the active mask after a load. The register holds its inverse, the unmasked chains,
+  // which maps to fewer cells than the mask itself.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unmasked_q <= '1;
     end else if (step.mask_next) begin
-      active_mask_q <= cfg.cfg.mode ? mask.mask : cfg.mask;
+      unmasked_q <= ~(cfg.cfg.mode ? mask.mask : cfg.mask);
     end
   end
 
   // Fold the unmasked chains onto the MISR inputs
-  assign kept        = so_q & ~active_mask_q;
-  assign kept_padded = PADDED'(kept);
+  assign kept_padded = PADDED'(so_q);
 
   for (genvar position = 0; position < MISR_W; position++) begin : g_fold
     logic [ROWS-1:0] column;

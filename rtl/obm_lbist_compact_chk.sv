@@ -64,7 +64,7 @@ bind obm_lbist_compact obm_lbist_compact_chk #(
     .checkpoint   (step.checkpoint),
     .mask_valid   (mask.valid),
     .misr_en_q    (misr_en_q),
-    .active_mask_q(active_mask_q),
+    .active_mask_q(~unmasked_q),
     .misr_q       (misr_q),
     .sig_misr     (sig.misr)
 );

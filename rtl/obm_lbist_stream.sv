@@ -25,17 +25,23 @@ module obm_lbist_stream
   localparam int unsigned MASK_IDX_W = (MASK_WORDS > 1) ? obl_log2(MASK_WORDS) : 1;
   localparam int unsigned PTR_W = obl_log2(FIFO_DEPTH);
   localparam int unsigned COUNT_W = obl_log2(FIFO_DEPTH + 1);
-  localparam int unsigned FILL_W = obl_log2(BUF_W + 1);
-  localparam int unsigned OFFSET_W = obl_log2(OBL_WORD_W);
+  localparam int unsigned GRAIN = NUM_INPUTS & ~(NUM_INPUTS - 1);
+  localparam int unsigned STEP_GRAINS = NUM_INPUTS / GRAIN;
+  localparam int unsigned WORD_GRAINS = OBL_WORD_W / GRAIN;
+  localparam int unsigned BUF_GRAINS = BUF_W / GRAIN;
+  localparam int unsigned FILL_W = obl_log2(BUF_GRAINS + 1);
+  localparam int unsigned OFFSET_W = obl_log2(WORD_GRAINS);
   localparam int unsigned INIT_W = $bits(OBL_DEFAULT_CFG.init_steps);
   localparam int unsigned STEPS_W = obl_log2(MAX_SHIFT + (1 << INIT_W));
-  localparam int unsigned BITS_W = STEPS_W + obl_log2(NUM_INPUTS + 1);
-  localparam int unsigned WORD_IDX_W = BITS_W - OFFSET_W;
+  localparam int unsigned LENGTH_W = STEPS_W + obl_log2(STEP_GRAINS);
+  localparam int unsigned GRAINS_W = (LENGTH_W > OFFSET_W) ? LENGTH_W : OFFSET_W + 1;
+  localparam int unsigned WORD_IDX_W = GRAINS_W - OFFSET_W;
   localparam int unsigned TIMEOUT_W = $bits(OBL_DEFAULT_CFG.stream_timeout);
   localparam logic [MASK_IDX_W-1:0] LAST_MASK_WORD = MASK_IDX_W'(MASK_WORDS - 1);
   localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(FIFO_DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(FIFO_DEPTH);
-  localparam logic [FILL_W-1:0] STEP_BITS = FILL_W'(NUM_INPUTS);
+  localparam logic [FILL_W-1:0] STEP_FILL = FILL_W'(STEP_GRAINS);
+  localparam logic [FILL_W-1:0] WORD_FILL = FILL_W'(WORD_GRAINS);
 
   typedef struct packed {
     logic [7:0]  marker;
@@ -55,9 +61,10 @@ module obm_lbist_stream
     logic [OBL_WORD_W-1:0] data;
   } slot_t;
 
+  localparam int unsigned SLOT_W = $bits(slot_t);
+
   // Record geometry
-  logic      [   STEPS_W-1:0]                 steps_q;
-  logic      [    BITS_W-1:0]                 bits_last_q;
+  logic      [  GRAINS_W-1:0]                 grains_last_q;
   logic      [WORD_IDX_W-1:0]                 data_last;
   logic      [OBL_WORD_W-1:0]                 last_word_mask;
   logic      [    FILL_W-1:0]                 last_word_count;
@@ -90,7 +97,8 @@ module obm_lbist_stream
   logic      [           1:0]                 queue_valid_q;
   logic                                       queue_wr_q;
   logic                                       queue_rd_q;
-  logic      [NUM_CHAINS-1:0]                 queue_fill;
+  logic      [NUM_CHAINS-1:0]                 queue_load;
+  logic      [NUM_CHAINS-1:0]                 queue_data;
   logic                                       queue_write_cfg;
   logic                                       queue_push;
   logic                                       queue_pop;
@@ -121,28 +129,24 @@ module obm_lbist_stream
   logic      [    FILL_W-1:0]                 fill_d;
 
   // Starvation
-  logic      [ TIMEOUT_W-1:0]                 wait_count_q;
+  logic      [ TIMEOUT_W-1:0]                 wait_left_q;
   logic                                       wait_last_q;
-  logic      [ TIMEOUT_W-1:0]                 wait_count_d;
+  logic      [ TIMEOUT_W-1:0]                 wait_left_d;
 
-  // Derive the record length from the configuration. It is held from CHECK on, so both stages
-  // are valid by the second REQUEST cycle, before the first data word can be taken.
+  // Derive the record length from the configuration, in grains. A grain is the largest power of
+  // two that divides NUM_INPUTS, so steps and records are whole grains and the unpacker needs
+  // fewer insert positions. The register follows the steady configuration and needs no reset.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      steps_q     <= '0;
-      bits_last_q <= '0;
-    end else begin
-      steps_q     <= STEPS_W'(cfg.cfg.init_steps) + STEPS_W'(cfg.cfg.shift_len);
-      bits_last_q <= BITS_W'(steps_q) * BITS_W'(NUM_INPUTS) - BITS_W'(1);
-    end
+    grains_last_q <= (GRAINS_W'(cfg.cfg.init_steps) + GRAINS_W'(cfg.cfg.shift_len))
+        * GRAINS_W'(STEP_GRAINS) - GRAINS_W'(1);
   end
 
-  assign data_last       = bits_last_q[BITS_W-1:OFFSET_W];
-  assign last_word_count = FILL_W'(bits_last_q[OFFSET_W-1:0]) + FILL_W'(1);
+  assign data_last       = grains_last_q[GRAINS_W-1:OFFSET_W];
+  assign last_word_count = FILL_W'(grains_last_q[OFFSET_W-1:0]) + FILL_W'(1);
 
   always_comb begin
-    for (int unsigned bit_idx = 0; bit_idx < OBL_WORD_W; bit_idx++) begin
-      last_word_mask[bit_idx] = OFFSET_W'(bit_idx) <= bits_last_q[OFFSET_W-1:0];
+    for (int unsigned grain = 0; grain < WORD_GRAINS; grain++) begin
+      last_word_mask[grain*GRAIN+:GRAIN] = {GRAIN{OFFSET_W'(grain) <= grains_last_q[OFFSET_W-1:0]}};
     end
   end
 
@@ -219,16 +223,6 @@ module obm_lbist_stream
 
   assign stream.header_error = header_error_q;
 
-  // Insert a mask word into the entry being filled
-  always_comb begin
-    queue_fill = queue_mask_q[queue_wr_q];
-    for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
-      if (mask_idx_q == MASK_IDX_W'(chain / OBL_WORD_W)) begin
-        queue_fill[chain] = pd_data_i[chain%OBL_WORD_W];
-      end
-    end
-  end
-
   // Fill the mask queue from the header or the mask words, and pop it after a load
   assign queue_write_cfg = header_take && header_ok && !header.mask;
   assign queue_push      = queue_write_cfg || (mask_take && mask_last);
@@ -258,11 +252,22 @@ module obm_lbist_stream
     end
   end
 
+  // Write MASK whole, or one mask word into the chains it covers
+  always_comb begin
+    for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
+      queue_load[chain] = queue_write_cfg;
+      queue_data[chain] = queue_write_cfg ? cfg.mask[chain] : pd_data_i[chain%OBL_WORD_W];
+      if (mask_idx_q == MASK_IDX_W'(chain / OBL_WORD_W)) begin
+        queue_load[chain] = queue_write_cfg || mask_take;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (queue_write_cfg) begin
-      queue_mask_q[queue_wr_q] <= cfg.mask;
-    end else if (mask_take) begin
-      queue_mask_q[queue_wr_q] <= queue_fill;
+    for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (queue_load[chain]) begin
+        queue_mask_q[queue_wr_q][chain] <= queue_data[chain];
+      end
     end
   end
 
@@ -317,22 +322,29 @@ module obm_lbist_stream
 
   assign pd_ready_o = ready_q && stream.open && rst_ni;
 
+  // Read the FIFO head. An AND-OR of decoded slots maps to fewer cells than a mux tree.
+  always_comb begin
+    head = '0;
+    for (int unsigned slot = 0; slot < FIFO_DEPTH; slot++) begin
+      head = head | (fifo_q[slot] & {SLOT_W{fifo_rd_q == PTR_W'(slot)}});
+    end
+  end
+
   // Drop the padding of the last word of a record
-  assign head       = fifo_q[fifo_rd_q];
   assign head_bits  = head.last ? (head.data & last_word_mask) : head.data;
-  assign head_count = head.last ? last_word_count : FILL_W'(OBL_WORD_W);
+  assign head_count = head.last ? last_word_count : WORD_FILL;
 
   // Pop the bits of a step and refill from the FIFO once a step's bits or fewer remain
   assign step_pop  = step.step && chan_valid_q;
   assign buf_kept  = step_pop ? (buf_q >> NUM_INPUTS) : buf_q;
-  assign fill_kept = step_pop ? (fill_q - STEP_BITS) : fill_q;
-  assign fifo_pop  = (fifo_count_q != '0) && (fill_kept <= STEP_BITS);
+  assign fill_kept = step_pop ? (fill_q - STEP_FILL) : fill_q;
+  assign fifo_pop  = (fifo_count_q != '0) && (fill_kept <= STEP_FILL);
 
   always_comb begin
     insert = '0;
-    for (int unsigned offset = 0; offset <= NUM_INPUTS; offset++) begin
+    for (int unsigned offset = 0; offset <= STEP_GRAINS; offset++) begin
       if (fill_kept == FILL_W'(offset)) begin
-        insert = BUF_W'(head_bits) << offset;
+        insert = BUF_W'(head_bits) << (offset * GRAIN);
       end
     end
   end
@@ -348,29 +360,29 @@ module obm_lbist_stream
     end else begin
       buf_q        <= buf_d;
       fill_q       <= fill_d;
-      chan_valid_q <= (fill_d >= STEP_BITS);
+      chan_valid_q <= (fill_d >= STEP_FILL);
     end
   end
 
   assign chan.valid = chan_valid_q;
   assign chan.bits  = buf_q[NUM_INPUTS-1:0];
 
-  // Count the cycles of one waiting step
+  // Count down the cycles a step may still wait. The count reloads STREAM_TIMEOUT in every
+  // cycle without a waiting step and stops at zero, so a limit of 0 never reaches the last cycle.
   always_comb begin
-    wait_count_d = '0;
+    wait_left_d = cfg.cfg.stream_timeout;
     if (step.want) begin
-      wait_count_d = (wait_count_q == '1) ? wait_count_q : wait_count_q + 1'b1;
+      wait_left_d = (wait_left_q == '0) ? wait_left_q : wait_left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wait_count_q <= '0;
-      wait_last_q  <= 1'b0;
+      wait_left_q <= '0;
+      wait_last_q <= 1'b0;
     end else begin
-      wait_count_q <= wait_count_d;
-      wait_last_q  <= (cfg.cfg.stream_timeout != '0)
-          && (wait_count_d == cfg.cfg.stream_timeout - 1'b1);
+      wait_left_q <= wait_left_d;
+      wait_last_q <= (wait_left_d == TIMEOUT_W'(1));
     end
   end
 
