@@ -123,9 +123,9 @@ e        last shift pulse, ``so_q`` takes the last bit, the sequencer arms the
          checkpoint when the interval counter hits or the unload is final
 e + 1    MISR takes the last bit with the old mask, ``mask_next`` loads the new
          mask, ``checkpoint_arm_q`` is high
-e + 2    ``step.checkpoint`` and ``seq.checkpoint``, the session registers the
-         64-bit equality of ``sig.misr`` and ``expected_q``, the compactor
-         clears the MISR
+e + 2    ``step.checkpoint`` and ``seq.checkpoint``, the session compares
+         ``sig.misr`` with the EXP_SIG entry that ``compared_q`` selects and
+         registers the result, the compactor clears the MISR
 e + 3    ``mismatch_q`` is sampled as a stop under STOP_ON_FAIL
 =======  ======================================================================
 
@@ -136,11 +136,14 @@ stop.
 obm_lbist_seq
 -------------
 
-The sequencer is one state machine with a phase counter, a shift divider and
-shift and pattern counters. Each counter has a registered flag for its last
-cycle, computed a cycle ahead (``count_last_q``, ``div_last_q``,
-``shift_next_last_q``), so that the next-state logic reads single flops and
-never compares a counter in the cycle it decides.
+The sequencer is one state machine with a phase counter and shift and pattern
+counters. The phase counter also divides the cycles of an init step or a
+shift. A step never overlaps a counted phase (SETTLE, the gap, STOP and
+RESET), because every counted phase starts with ``count_load`` and every step
+with ``step_start``. Each counter has a registered flag for its last cycle,
+computed a cycle ahead (``count_last_q``, ``shift_next_last_q``), so that the
+next-state logic reads single flops and never compares a counter in the cycle
+it decides.
 
 ==================  =============  ===============================================
 State               Phase          Work
@@ -164,6 +167,11 @@ and a lost strobe in RESET ends the sequence in the same cycle. The pattern and
 interval counters change at the end of a load and their flags a cycle later,
 long before the next gap needs them.
 
+The counts themselves are not reset. The pattern, interval, init and shift
+counts are loaded in every SEQ_IDLE cycle, which the reset enters, and the
+phase counter is loaded at the start of every phase and step. Their flags and
+the state are reset.
+
 obm_lbist_decomp
 ----------------
 
@@ -177,16 +185,21 @@ otherwise, so it is zero in every cycle that is not part of a load shift.
 obm_lbist_compact
 -----------------
 
-``so_q`` registers ``chain_so_i`` on ``take``, and ``misr_en_q`` is ``take AND
-unload`` delayed by one cycle. The MISR steps at the end of the cycle after the
-pulse, with the input ``so_q AND NOT active_mask_q`` folded to MISR_W bits
-(chain ``c`` onto bit ``c mod MISR_W``). The fold is a tree of
-``ceil(NUM_CHAINS / MISR_W)`` inputs per bit.
+``so_q`` registers ``chain_so_i`` on ``take`` with the masked chains already
+cleared, and ``misr_en_q`` is ``take AND unload`` delayed by one cycle. The
+MISR steps at the end of the cycle after the pulse, with ``so_q`` folded to
+MISR_W bits (chain ``c`` onto bit ``c mod MISR_W``). The fold is a tree of
+``ceil(NUM_CHAINS / MISR_W)`` inputs per bit. Masking the bit as it is taken
+gives the same MISR input as masking it a cycle later, because ``mask_next``
+never comes in a cycle with ``take``. ``so_q`` is data that ``misr_en_q``
+qualifies, and it is not reset.
 
-The active mask moves on ``mask_next`` in ``e + 1``, the same cycle in which
-the MISR takes the last bit of the previous unload. The MISR uses the old mask
-for that bit because both registers change at the same edge. In deterministic
-mode the new mask is the stream's queue head, else the static MASK.
+The active mask is held inverted in ``unmasked_q``, a 1 for every chain that
+enters the MISR, because the inverted form maps to fewer cells. It resets to
+all ones, so no chain is masked. It moves on ``mask_next`` in ``e + 1``, the
+cycle in which the MISR takes the last bit of the previous unload. That bit
+was masked in ``e`` with the old mask. In deterministic mode the new mask is
+the stream's queue head, else the static MASK.
 
 obm_lbist_stream
 ----------------
@@ -203,16 +216,32 @@ data_idx_q    data word of the record, compared with the last index
 queue_mask_q  two mask entries with valid flags and one-bit pointers
 fifo_q        M + 4 data words, each tagged with the last word of its record
 buf_q         32 + NUM_INPUTS bits of unpacked channel bits and their count
-wait_count_q  cycles the current step has waited, and the flag of its last cycle
+wait_left_q   cycles the current step may still wait, and the flag of its last
+              cycle
 ready_q       port open for the next word
 ============  ====================================================================
 
 A header without a mask flag queues a copy of MASK, so the compactor always
-pops one entry per load. The FIFO holds M + 4 words (``obl_fifo_depth``),
-the depth on which the stream rate rule of the interface is based. The
-unpacker refills from the FIFO head when it
-holds NUM_INPUTS bits or fewer, and drops the padding of a record's last word
-with a mask derived from the record length.
+pops one entry per load. A mask word is written straight into the 32 chains
+it covers in the entry being filled. The FIFO holds M + 4 words
+(``obl_fifo_depth``), the depth on which the stream rate rule of the
+interface is based. The unpacker refills from the FIFO head when it holds
+NUM_INPUTS bits or fewer, and drops the padding of a record's last word with a
+mask derived from the record length.
+
+The record length (``grains_last_q``), the unpacker's count and its insert
+positions are counted in grains. A grain is the largest power of two that
+divides NUM_INPUTS, for example 8 bits at NUM_INPUTS 8 and 1 bit at
+NUM_INPUTS 3. Every step and every record is a whole number of grains, so a
+word is inserted at one of ``NUM_INPUTS / grain + 1`` positions instead of
+NUM_INPUTS + 1. ``grains_last_q`` is computed from the configuration in
+every cycle and is not reset.
+
+``wait_left_q`` reloads STREAM_TIMEOUT in every cycle without ``want``, counts
+down in every waiting cycle and stops at zero. It holds 1 in the
+STREAM_TIMEOUT-th waiting cycle of a step, which gives the starved strobe, and
+``wait_last_q`` flags that value a cycle ahead. A limit of 0 never reaches 1
+and disables the strobe.
 
 ``pd_ready_o`` is ``ready_q AND stream.open``. The session decodes ``open``
 from registers only (its state, its stop flag and the sequencer's phase), so
@@ -245,18 +274,16 @@ Register           Bits    Content
 state_q            3       session state
 start_prev_q       1       ``start_i`` of the previous cycle, 0 in reset
 req_q              1       ``cut_req_o``
-request_count_q    16      REQUEST cycle, 1 in the first
 stopped_q          1       a stop or lost acknowledge was sampled
 lost_q             1       the acknowledge was lost
 cause_q            3       result of the first stop, ACK_LOST overrides
-expected_q         MISR_W  EXP_SIG of the next checkpoint
 mismatch_q         1       the compare of the previous cycle failed
 compared_q         5       checkpoints compared, also the next signature index
 failed_q           5       checkpoints failed
 first_fail_q       5       index of the first failing checkpoint
-fail_sig_q         MISR_W  MISR of the first failing checkpoint
+fail_sig_q         MISR_W  MISR of the first failing checkpoint, not reset
 applied_q          25      patterns applied
-cycles_q           32      session cycles, saturating
+cycles_q           32      session cycles, saturating, and the REQUEST cycle
 done_q, pass_q     2       ``done_o`` and ``pass_o``
 done_pulse_q       1       ``ctl.done``
 result_q           3       STATUS.RESULT
@@ -270,21 +297,44 @@ or RESET with ``cut_ack_i`` low, and it excludes ``seq.stop`` in that cycle.
 In REQUEST the same causes withdraw the request, and the acknowledge wins only
 over the timeout.
 
-``expected_q`` is reloaded every cycle of a session from
-``cfg.sigs[compared_q]``, so the 16:1 select has a whole cycle, and the compare
-in the checkpoint cycle is an equality of two registers. The CHECK cycle
-multiplies INTERVAL by the constant NUM_SIGS (shifts and at most three adds)
-and compares it with PATTERNS, which avoids a divider.
+The expected signature is selected from ``cfg.sigs`` by a one-hot AND-OR on
+``compared_q`` and compared with ``sig.misr`` in the checkpoint cycle. The
+configuration is steady in a session, and ``compared_q`` changes only at a
+compare, so the select is settled long before it is used and needs no
+register. The CHECK cycle multiplies INTERVAL by the constant NUM_SIGS (shifts
+and at most three adds) and compares it with PATTERNS, which avoids a divider.
+
+``cycles_q`` also counts the REQUEST cycles for ACK_TIMEOUT, because CYCLES
+only starts at SETTLE. It is 1 in the first REQUEST cycle and is cleared when
+the session leaves CHECK or REQUEST, and ``ctl.cycles`` shows 0 while the
+session is in REQUEST. ``fail_sig_q`` follows ``sig.misr`` until the first
+failing compare and then holds. It is not reset, because ``ctl.fail_sig`` is
+gated with ``failed_q != 0``, which the reset and the start clear.
 
 obm_lbist_apb
 -------------
 
 The register file captures the address in the setup cycle and answers in the
-second access cycle, as the interface requires. It refuses a CFG-region write
-in the completing cycle when ``ctl.busy`` is high, so a write that completes in
-the start cycle is taken. STATUS.DONE, PASS and RESULT follow ``ctl.done`` and
-``ctl.result``. The SESSIONS, FAILS and ABORTS counters are a three-word array
-that increments on ``ctl.done``.
+second access cycle, as the interface requires. The address is held as one-hot
+fields: the 64-byte page (``page_q`` for 0x000 to 0x0BC, ``sig_page_q`` for
+each four signatures from 0x100), the 16-byte group in the page and the word in
+the group, so the select of every register word is an AND of three flops. The
+fields are data that ``phase_q`` qualifies and are not reset. The write of the
+completing cycle uses the same fields, because the address does not change
+until then.
+
+Reads OR every word under its select into ``prdata_q``, which is 0 outside the
+completing cycle. An AND-OR of one-hot selects maps to far fewer cells than the
+multiplexer trees of indexed reads, because the library has no 2:1
+multiplexer. Writes merge the strobed bytes in the completing cycle. A CFG
+word takes its bytes only while ``ctl.busy`` is low, and the same cycle raises
+PSLVERR for a CFG write while ``ctl.busy`` is high, so a write that completes
+in the start cycle is taken.
+
+STATUS.DONE and PASS are decoded from ``ctl.result``, which is NONE from the
+CHECK cycle of a session until its done strobe, the cycles in which ``done_o``
+is low. STATUS.RESULT is ``ctl.result``. The SESSIONS, FAILS and ABORTS
+counters are a three-word array that increments on ``ctl.done``.
 
 Checkers
 --------
@@ -322,7 +372,9 @@ Timing
 ------
 
 The clock is 384 MHz (2,604 ps) on ASAP7. The paths below are the longest
-ones that the structure allows, and none has been through synthesis yet.
+ones that the structure allows. At 256 chains the worst setup slack after
+synthesis is +733 ps, from ``cut_ack_i`` into the sequencer's clock enable
+(``make synth-lbist``).
 
 ====================================  ================================================
 Path                                  Note
@@ -331,16 +383,19 @@ CHECK cycle                           25-bit constant multiply, a 30-bit compare
                                       the other limits into ``state_q``. If it fails
                                       timing, register ``INTERVAL x NUM_SIGS`` while
                                       the block is idle.
-checkpoint compare                    MISR_W-bit equality of two registers into the
-                                      counters and the enable of ``fail_sig_q``
+checkpoint compare                    NUM_SIGS-way AND-OR of EXP_SIG on ``compared_q``,
+                                      then the MISR_W-bit equality with ``sig.misr``
+                                      into ``mismatch_q`` and the counters
 ``abort_i``, ``cut_ack_i`` to the     through the session's stop routing into the
 sequencer                             sequencer's next state and every core-side flop
 stream error to the sequencer         ``step.want`` and ``wait_last_q`` through
                                       ``starved`` and ``seq.stop`` into the next state
-unpacker                              FIFO read mux of M + 4 words (20 at 512 chains)
-                                      and an insert shift of 0 to NUM_INPUTS places
-compactor fold                        mask AND, then ``ceil(NUM_CHAINS / MISR_W)``
-                                      inputs per MISR bit (8 at 512 chains)
+unpacker                              FIFO read of M + 4 words (20 at 512 chains) as
+                                      an AND-OR of decoded slots, and an insert
+                                      shift of 0 to NUM_INPUTS places in grains
+compactor fold                        ``ceil(NUM_CHAINS / MISR_W)`` inputs per MISR
+                                      bit (8 at 512 chains), the mask AND is before
+                                      ``so_q``
 strobe fan-out                        ``take``, ``load``, ``hold`` and ``mask_next``
                                       each enable NUM_CHAINS flops and need a buffer
                                       tree
@@ -349,26 +404,29 @@ strobe fan-out                        ``take``, ``load``, ``hold`` and ``mask_ne
 Flop budget
 -----------
 
-The counts are read from Yosys after ``proc`` at NUM_CHAINS 256, RING_W and
-MISR_W 64, NUM_INPUTS 8, NUM_SIGS 8 and DET_EN 1. They add up to 3,450 flops,
-about 650 (23 %) above the planned 2,800. At the default 64 chains the block
-has 1,999 flops.
+The counts are the flops of each kept unit in ``make synth-lbist`` at NUM_CHAINS
+256, RING_W and MISR_W 64, NUM_INPUTS 8, NUM_SIGS 8 and DET_EN 1. They add up to
+3,333 flops, about 530 (19 %) above the planned 2,800, in 18,571 cells.
 
 ==================  =====  ==============================================================
 Unit                Flops  Content
 ==================  =====  ==============================================================
-obm_lbist_apb       1,142  EXP_SIG 512, MASK 256, CFG 133, SEED 64, counters 96, read
-                           data 32, transfer and status 46, strobes and interrupt 3
-obm_lbist_stream    1,074  mask queue 512, FIFO 396 (12 words of 33 bits), unpacker 47,
-                           parser and record geometry 86, starvation 17, pointers 16
+obm_lbist_apb       1,129  EXP_SIG 512, MASK 256, CFG 133, SEED 64, counters 96, read
+                           data 32, one-hot address fields 14, transfer, status,
+                           strobes and interrupt
+obm_lbist_stream    1,056  mask queue 512, FIFO 396 (12 words of 33 bits), unpacker 44,
+                           parser 62, record length 11, FIFO and queue control 16,
+                           starvation 17
 obm_lbist_compact   577    ``so_q`` 256, active mask 256, MISR 64, enable 1
 obm_lbist_decomp    320    ``chain_si_o`` 256, ring 64
-obm_lbist_session   233    results 140, ``expected_q`` 64, request count 16, state 13
-obm_lbist_seq       104    pattern and interval counters 50, shift and phase counters
-                           28, core-side and strobes 12, flags 10, state 4
-total               3,450
+obm_lbist_session   153    results 140, state 13
+obm_lbist_seq       98     pattern and interval counters, shift and phase counter,
+                           core-side outputs and strobes, flags, state
+total               3,333
 ==================  =====  ==============================================================
 
-The EXP_SIG table and the mask queue hold 30 % of the total and grow with
-NUM_SIGS x MISR_W and 2 x NUM_CHAINS. Each further 64 chains add about 480
-flops across MASK, the queue, the FIFO, the compactor and ``chain_si_o``.
+The plan's estimate leaves out the static MASK register (256) and counts about
+150 counter flops where the specification's own counters take 168. The EXP_SIG
+table and the mask queue hold 31 % of the total and grow with NUM_SIGS x MISR_W
+and 2 x NUM_CHAINS. Each further 64 chains add about 480 flops across MASK, the
+queue, the FIFO, the compactor and ``chain_si_o``.
