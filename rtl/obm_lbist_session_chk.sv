@@ -101,13 +101,14 @@ module obm_lbist_session_chk
       done_o && !$past(done_o) |-> done);
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> done_o && !busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |=> !done);
+  // Skip the cycle after a one-cycle reset, whose $past values predate the reset
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !done_o && $past(done_o) |-> phase == OBL_PHASE_CHECK);
+      !done_o && $past(done_o) && $past(rst_ni) |-> phase == OBL_PHASE_CHECK);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       busy |-> !done_o && (result == OBL_RESULT_NONE));
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> result != OBL_RESULT_NONE);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result != $past(result) |-> done || (phase == OBL_PHASE_CHECK));
+      result != $past(result) && $past(rst_ni) |-> done || (phase == OBL_PHASE_CHECK));
 
   // Each result from its own cause
   assert property (@(posedge clk_i) disable iff (!rst_ni)
