@@ -2,6 +2,7 @@
 
 // Wait whole cycles, ending just after a falling edge
 task automatic wait_cycles(int unsigned count);
+  /* verilator no_inline_task */
   repeat (count) @(negedge clk);
   host.align();
 endtask
@@ -52,6 +53,7 @@ endfunction
 
 // Wait for repair_ready_o and return the cycles since the block reset was released
 task automatic wait_boot(longint unsigned released);
+  /* verilator no_inline_task */
   longint unsigned limit = cycle + 200000;
   while (!repair_ready && cycle < limit) @(negedge clk);
   host.align();
@@ -62,6 +64,7 @@ endtask
 // Block reset, with the segments' resets as chosen, and the boot that follows
 task automatic block_reset(bit reset_segments, bit chain_ok = 1'b1, int unsigned cycles = 3,
                            bit after_abort = 1'b0);
+  /* verilator no_inline_task */
   longint unsigned released;
   @(negedge clk);
   rst_n = 1'b0;
@@ -91,6 +94,7 @@ endtask
 // Offer one record and wait until it is taken
 task automatic offer(bit [1:0] kind, int unsigned mem, int unsigned addr,
                      bit [OBR_MAX_WIDTH-1:0] mask, bit to_model = 1'b1);
+  /* verilator no_inline_task */
   longint unsigned limit = cycle + 100000;
   fs_valid = 1'b1;
   fs_kind  = kind;
@@ -118,6 +122,7 @@ endtask
 
 // Wait for a number of shift strobes, which can be high in back-to-back cycles at CHAIN_DIV 1
 task automatic wait_shifts(int unsigned count);
+  /* verilator no_inline_task */
   int unsigned seen = 0;
   while (seen < count) begin
     @(negedge clk);
@@ -128,11 +133,13 @@ endtask
 
 // Drain the analyzer pipeline
 task automatic settle();
+  /* verilator no_inline_task */
   wait_cycles(8);
 endtask
 
 // Register access against the model
 task automatic reg_check(int unsigned addr, string what = "");
+  /* verilator no_inline_task */
   bit expected_error;
   bit [31:0] expected = ref_model.reg_read(addr, expected_error);
   obm_apb_result_t result;
@@ -150,6 +157,7 @@ endtask
 
 task automatic reg_write(int unsigned addr, bit [31:0] data, bit [3:0] strobe = 4'hF,
                          bit [2:0] prot = 3'b001);
+  /* verilator no_inline_task */
   bit expected_error = ref_model.reg_write(addr, data, strobe, prot);
   obm_apb_result_t result;
   host.xfer(1'b1, 16'(addr), data, strobe, prot, result);
@@ -160,17 +168,20 @@ endtask
 
 // Write CMD and judge it in the model, return the error bit or -1
 task automatic command(bit [31:0] value, bit busy = 1'b0, bit record_taken = 1'b0, output int err);
+  /* verilator no_inline_task */
   if (!record_taken) settle();
   host.write(16'(REG_CMD), value);
   err = ref_model.command(value, busy, pgm_allow, record_taken);
 endtask
 
 task automatic unlock();
+  /* verilator no_inline_task */
   reg_write(REG_UNLOCK, OBR_UNLOCK_KEY);
 endtask
 
 // Poll STATUS until the loader is idle
 task automatic wait_idle(int unsigned limit = 400000);
+  /* verilator no_inline_task */
   logic [31:0] status;
   longint unsigned end_cycle = cycle + limit;
   do begin
@@ -182,6 +193,7 @@ endtask
 
 // Run a chain load to the end
 task automatic chain_load(bit chain_ok = 1'b1);
+  /* verilator no_inline_task */
   int err;
   command(32'h1, 1'b0, 1'b0, err);
   if (err >= 0) begin
@@ -194,6 +206,7 @@ endtask
 
 // Run a PROGRAM command to the end, pgm_allow_i falls after the given number of pulses
 task automatic program_fuses(int unsigned allow_pulses = '1, bit with_unlock = 1'b1);
+  /* verilator no_inline_task */
   int err;
   int unsigned start = ref_model.pulses;
   if (with_unlock) unlock();
@@ -203,12 +216,15 @@ task automatic program_fuses(int unsigned allow_pulses = '1, bit with_unlock = 1
   wait_idle();
   deny_at = '1;
   if (deny_hit) pgm_allow = 1'b0;
-  deny_hit = 1'b0;
+  // Clear with a nonblocking write like the negedge process that sets it, since Verilator
+  // refuses the mix of both kinds once this task is out of line
+  deny_hit <= 1'b0;
   ref_model.program_spares(allow_pulses == '1 ? '1 : start + allow_pulses);
 endtask
 
 // Compare the table window with the model, only the enable of a disabled spare
 task automatic check_table(string what);
+  /* verilator no_inline_task */
   for (int unsigned k = 0; k < NUM_MEMS; k++) begin
     for (int unsigned index = 0; index < 5; index++) begin
       int unsigned addr = REG_WINDOW + 32 * k + 4 * index;
@@ -299,6 +315,7 @@ endfunction
 
 // Compare every register, the table, the segments, the fuse array and the pins
 task automatic check_all(string what);
+  /* verilator no_inline_task */
   int unsigned regs[$] = '{
       REG_ID,
       REG_CAPS,
@@ -332,6 +349,7 @@ endtask
 
 // Write CMD at once, without draining the analyzer first
 task automatic command_now(bit [31:0] value, bit busy = 1'b0);
+  /* verilator no_inline_task */
   host.write(16'(REG_CMD), value);
   void'(ref_model.command(value, busy, pgm_allow));
 endtask
@@ -339,6 +357,7 @@ endtask
 // Offer one record and return the cycles until it was taken, 1 without a stall
 task automatic offer_timed(bit [1:0] kind, int unsigned mem, int unsigned addr,
                            bit [OBR_MAX_WIDTH-1:0] mask, output int unsigned cycles);
+  /* verilator no_inline_task */
   longint unsigned start = cycle;
   offer(kind, mem, addr, mask);
   cycles = int'(cycle - start);
@@ -346,12 +365,14 @@ endtask
 
 // Clear every interrupt and error bit in the block and the model
 task automatic clear_status();
+  /* verilator no_inline_task */
   reg_write(REG_IRQ_STATUS, '1);
   reg_write(REG_ERR_STATUS, '1);
 endtask
 
 // Set every flop's reset-free state at random and start from a cold boot
 task automatic cold_boot();
+  /* verilator no_inline_task */
   chain_fault = 0;
   pgm_allow   = 1'b1;
   block_reset(1'b1);
@@ -366,6 +387,7 @@ endfunction
 
 // One analysis of a memory with the given failing cells
 task automatic analyze(int unsigned mem, int unsigned fails, int unsigned bits = 1);
+  /* verilator no_inline_task */
   offer(OBR_REC_BEGIN, mem, 0, '0);
   repeat (fails) begin
     offer(OBR_REC_FAIL, mem, $urandom_range(GEOM[mem].depth - 1), random_mask(GEOM[mem].width, bits

@@ -2,6 +2,7 @@
 
 // Cold boot with blank fuses
 task automatic test_boot();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
   check_all("cold boot, blank fuses");
@@ -21,6 +22,7 @@ endtask
 
 // Boot from a generated fuse image
 task automatic test_image();
+  /* verilator no_inline_task */
   string path;
   bit [31:0] image[FUSE_WORDS];
   if (!$value$plusargs("fuse_image=%s", path)) begin
@@ -71,6 +73,7 @@ endtask
 
 // Soft repair through the fail stream and a chain load
 task automatic test_soft();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
 
@@ -119,6 +122,7 @@ endtask
 
 // Program the loaded spares, then boot warm and cold
 task automatic test_program();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
   analyze(0, 2);
@@ -152,6 +156,7 @@ endtask
 
 // A dead bit fails verify, a late bit passes on a retry
 task automatic test_verify();
+  /* verilator no_inline_task */
   obr_record_t record;
   bit [31:0] word;
   int unsigned first_bit;
@@ -193,6 +198,7 @@ endtask
 
 // Blank word below the last record, reset in a program pulse
 task automatic test_abort();
+  /* verilator no_inline_task */
   obr_record_t record = '0;
   record.kind  = OBR_KIND_ROW;
   record.mem   = 7'd0;
@@ -234,6 +240,7 @@ endtask
 
 // Faulty chains at a cold boot and at a chain load
 task automatic test_chain();
+  /* verilator no_inline_task */
   string names[6] = '{
       "",
       "broken",
@@ -302,12 +309,14 @@ task automatic test_chain();
 endtask
 
 task automatic clear_settle_chain_load(bit chain_ok);
+  /* verilator no_inline_task */
   clear_status();
   chain_load(chain_ok);
 endtask
 
 // Block resets with soft repairs in the memories
 task automatic test_reset();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
   analyze(0, 2);
@@ -346,6 +355,7 @@ endtask
 
 // Full fuse array and a word that is no longer blank
 task automatic test_full();
+  /* verilator no_inline_task */
   blank_fuse();
   for (int unsigned w = 0; w < FUSE_WORDS - 1; w++) preload_fuse(w, 32'h0000_0100 << (w % 8));
   cold_boot();
@@ -369,6 +379,7 @@ endtask
 
 // Lost unlocks and pgm_allow_i
 task automatic test_lock();
+  /* verilator no_inline_task */
   int err;
   blank_fuse();
   cold_boot();
@@ -438,6 +449,7 @@ endtask
 
 // Every command error
 task automatic test_commands();
+  /* verilator no_inline_task */
   int err;
   blank_fuse();
   cold_boot();
@@ -522,6 +534,7 @@ endtask
 
 // Every stream error
 task automatic test_stream();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
   reg_write(REG_IRQ_ENABLE, 32'h10);
@@ -596,6 +609,7 @@ endtask
 
 // Reset behaviour of the ports, registers and counters
 task automatic test_regs();
+  /* verilator no_inline_task */
   obm_apb_result_t result;
   logic [31:0] data;
   blank_fuse();
@@ -725,6 +739,7 @@ endtask
 
 // Analyzer corners: failing spares, pending spares, spares that are not free
 task automatic test_corners();
+  /* verilator no_inline_task */
   obr_record_t record = '0;
   int unsigned row_addr;
   blank_fuse();
@@ -786,6 +801,7 @@ endtask
 
 // Random analyses, chain loads, programming and boots
 task automatic test_random();
+  /* verilator no_inline_task */
   blank_fuse();
   cold_boot();
   for (int unsigned round = 0; round < 8; round++) begin
@@ -811,6 +827,7 @@ endtask
 
 // Loader states, commands in every operation and the order of command errors
 task automatic test_loader();
+  /* verilator no_inline_task */
   int err;
   logic [31:0] status;
   longint unsigned released;
@@ -950,6 +967,7 @@ endtask
 
 // Stream stalls, slot corners and a W1C clear that meets a set
 task automatic test_stalls();
+  /* verilator no_inline_task */
   int unsigned cycles;
   blank_fuse();
   cold_boot();
@@ -1077,6 +1095,7 @@ endtask
 
 // Fuse records against the spares of loaded segments
 task automatic test_remap();
+  /* verilator no_inline_task */
   obr_record_t record = '0;
   bit [31:0] word;
   blank_fuse();
@@ -1127,6 +1146,7 @@ endtask
 
 // Fuse timing fields at zero, odd widths and a change in mid-pulse
 task automatic test_timing();
+  /* verilator no_inline_task */
   int err;
   blank_fuse();
   cold_boot();
@@ -1171,6 +1191,7 @@ endtask
 
 // Test dispatch
 task automatic run_test(string name);
+  /* verilator no_inline_task */
   case (name)
     "boot": test_boot();
     "image": test_image();

@@ -1,13 +1,16 @@
 # Repair block top-level tests: boot, soft repair, programming, chain faults, resets, errors
 
-REPAIR_TB_FILES := -Idv/common -Idv/repair -f rtl/obm_repair.f -f rtl/obm_ram_generic.f \
-                   -f rtl/obm_repair_chk.f dv/common/obm_tb_pkg.sv dv/repair/obm_repair_ref_pkg.sv \
-                   dv/repair/obm_repair_fuse_model.sv dv/repair/obm_repair_tb.sv
+REPAIR_TB_FILES := -Wno-IMPURE -Idv/common -Idv/repair -f rtl/obm_repair.f \
+                   -f rtl/obm_ram_generic.f -f rtl/obm_repair_chk.f dv/common/obm_tb_pkg.sv \
+                   dv/repair/obm_repair_ref_pkg.sv dv/repair/obm_repair_fuse_model.sv \
+                   dv/repair/obm_repair_tb.sv
 REPAIR_RUN      := +verilator+seed+31
 REPAIR_IMAGE    := dv/tests/cases/repair_fuse_image128.hex
 
-# The testbench's tasks land in one large C++ file that takes over twenty minutes at -O1, and
-# every run is short, so these builds compile at -O0
+# The testbench's tasks stay out of line (no_inline_task), because Verilator otherwise copies
+# every task into the initial block's coroutine at each call, one C++ file of 31 MB that took
+# five minutes at -O0. Such a task reads the testbench's signals by reference, which IMPURE
+# warns of. Every run is short, so these builds compile at -O0.
 QUICK_BUILDS += repair_boot repair_image repair_boot128 repair_div1
 
 # Six memories, two slots and sixteen fuse words, the first test builds it
