@@ -62,11 +62,23 @@ VL_BUILD := --binary -j $(JOBS) --build-jobs $(JOBS) -O2 --timing \
             -CFLAGS -std=c++17 -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 
 # Builds whose runs take seconds compile their C++ at -O0, which halves their build time
-# and costs a few seconds of run. The other builds compile each generated file on its own
-# rather than in one group per job, so that the initial-block file can go to -O0.
+# and costs a few seconds of run. The others compile the per-cycle code at -O1 and the rest,
+# the initial-block coroutines among it, at -O0.
 QUICK_BUILDS := formal_sim% net_% ram regs% signature tile_% top_model wrapper sys_options
-obm_quick     = $(if $(filter $(QUICK_BUILDS),$(1)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0,\
-                  --output-groups 0)
+
+# A build that no mutant row uses compiles its C++ as one file, or as two when it is not quick,
+# the per-cycle code and the rest (dv/common/obm_vl_initial.mk). Every generated file on its own
+# repeats the compile of the runtime headers, which took half the CPU of a build. A mutant's
+# build keeps the files of its test's build, so that it finds every file the mutant leaves
+# unchanged in the compiler cache.
+MUTANT_ROWS   := $(shell awk -F'\t' '/^M[0-9]/ {print $$1 ":" $$9}' dv/mutants/mutants.tsv)
+MUTANT_BUILDS  = $(foreach row,$(MUTANT_ROWS),\
+                   $(notdir $(patsubst %/,%,$(dir $(TEST_BINARY_$(word 2,$(subst :, ,$(row))))))))
+obm_whole      = $(if $(filter $(MUTANT_BUILDS),$(1)),,-MAKEFLAGS VM_PARALLEL_BUILDS=0)
+obm_quick      = $(if $(filter $(QUICK_BUILDS),$(1)),\
+                   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $(call obm_whole,$(1)),\
+                   --output-groups 0 $(if $(call obm_whole,$(1)),$(call obm_whole,$(1)) \
+                   -MAKEFLAGS OBM_TWO_FILES=1))
 
 # The 128-array build and its runs are the longest chain and set the wall time on a machine
 # with cores to spare. Its C++ compile leaves make's job server, which would otherwise hand
@@ -158,7 +170,7 @@ $(if $(call obm_covered,$(1)),COVERED_BINARIES += $(BUILD)/$(1)/V$(2))
 $(BUILD)/$(1)/V$(2): $(RTL_F) $(RAM_F) $(CHK_F) $(SIM_VLT) $(if $(call obm_covered,$(1)),$(call obm_cover_files,$(1)))
 	@mkdir -p $(BUILD)/$(1)
 	@echo "build: $(1)"
-	@$(call obm_low,$(BUILD)/$(1)/V$(2)) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $(call obm_quick,$(1)) \
+	@$(call obm_low,$(BUILD)/$(1)/V$(2)) $(VERILATOR) $(VL_FLAGS) $(VL_BUILD) $$(call obm_quick,$(1)) \
 	  $(if $(call obm_covered,$(1)),$(call obm_cover_flags,$(1))) \
 	  --Mdir $(BUILD)/$(1) --top-module $(2) $(3) $(if $(findstring rtl/obm.f,$(3)),-f $(CHK_F)) \
 	  -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -255,9 +267,7 @@ pnr-lbist-report:
 # Mutants: one job per row of the table, each after the build of its test has filled the
 # compiler cache, then the verdict over every row. A mutant builds with the same JOBS as
 # the tests, because Verilator groups its output files by that number and any other
-# grouping misses the cache. Every mutant build compiles at -O0, so only the tests that
-# already do share objects with it.
-MUTANT_ROWS := $(shell awk -F'\t' '/^M[0-9]/ {print $$1 ":" $$9}' dv/mutants/mutants.tsv)
+# grouping misses the cache. A mutant build compiles at the level of its test's build.
 MUTANT_IDS  := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
 # $(1) id, $(2) test

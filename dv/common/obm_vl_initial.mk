@@ -10,3 +10,22 @@ TB_INITIAL_OBJS := $(patsubst %.cpp,%.o,$(shell grep -l '^VlCoroutine .*___eval_
 $(TB_INITIAL_OBJS): override OPT_FAST := $(OPT_SLOW)
 $(TB_INITIAL_OBJS): override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
 $(TB_INITIAL_OBJS): $(VK_PCH_H).slow.gch
+
+# Compile the model as two files when the build sets OBM_TWO_FILES and VM_PARALLEL_BUILDS=0, the
+# per-cycle code at OPT_FAST and the rest with the initial-block coroutines at OPT_SLOW. The
+# recipe of the model's one file is replaced here to leave out the second file's sources, and
+# the second object joins the model's archive.
+ifeq ($(OBM_TWO_FILES),1)
+OBM_SLOW_SRCS := $(addsuffix .cpp,$(VM_SLOW)) $(TB_INITIAL_OBJS:.o=.cpp)
+
+$(VM_PREFIX)__ALL.cpp:
+	$(VERILATOR_INCLUDER) -DVL_INCLUDE_OPT=include $(filter-out $(OBM_SLOW_SRCS),$^) > $@
+
+$(VM_PREFIX)__Slow_ALL.cpp: $(OBM_SLOW_SRCS)
+	$(VERILATOR_INCLUDER) -DVL_INCLUDE_OPT=include $^ > $@
+
+$(VM_PREFIX)__Slow_ALL.o: $(VM_PREFIX)__Slow_ALL.cpp
+	$(OBJCACHE) $(CXX) $(OPT_SLOW) $(CXXFLAGS) $(CPPFLAGS) -c -o $@ $<
+
+$(VM_PREFIX)__ALL.a: $(VM_PREFIX)__Slow_ALL.o
+endif
