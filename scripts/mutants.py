@@ -167,10 +167,11 @@ def apply_and_test(row, build, build_jobs):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    # Stop the test at its first error, since one is enough to catch the mutant, and compile
-    # every build at -O0, since most runs end at that first error
+    # Stop the test at its first error, since one is enough to catch the mutant. The build keeps
+    # the optimization of its test's build, so that every file the mutant leaves unchanged comes
+    # from the compiler cache.
     command = ["make", "-s", "BUILD=build", f"JOBS={build_jobs}", "RUN_FLAGS=+stop_on_error",
-               "QUICK_BUILDS=%", f"test-{row['test']}"]
+               f"test-{row['test']}"]
     process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                                stderr=subprocess.PIPE, text=True, env=make_env(work),
                                start_new_session=True)
