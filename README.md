@@ -217,17 +217,24 @@ coverage, so `make coverage` only merges what `make test` left behind. The
 uncovered, because the counters slow their long runs two to three times and
 the merged figures are the same without them. The fairness runs of 18 arrays
 share the main system binary. Builds whose runs take seconds compile their C++
-at -O0, the others at -O1, each generated file on its own. The testbenches'
+at -O0, the others compile their per-cycle code at -O1. The testbenches'
 initial-block code is compiled at -O0 in every build
 (dv/common/obm_vl_initial.mk), because Verilator puts each
 testbench's tasks into one coroutine of up to 100,000 lines, which GCC takes
 many times longer to compile at -O1 than at -O0. The runs of the main system
 binary are somewhat slower for it, which costs far less than the compile time
-it saves. The tests of the 128-array binary run under a make
+it saves. A build that no mutant uses compiles its model as one C++ file at
+-O0, or as two (the per-cycle code at -O1 and the rest at -O0), because each
+generated file compiled on its own repeats the compile of Verilator's runtime
+headers, which took half the CPU of a build. The builds that mutants use keep
+Verilator's own split into many C++ files, so that a mutant's build takes every
+file it leaves unchanged from the compiler cache. The repair testbench keeps its
+tasks out of line, as the logic BIST testbench does, because Verilator
+otherwise copies every task into one coroutine at each call. The tests of the 128-array binary run under a make
 of their own, with job slots of its own, which starts its runs as soon as the
 binary is built, and every other job runs at a lower priority. A mutant's test
-stops at its first error (`+stop_on_error`), and every mutant build compiles
-at -O0. The two 2,000,000-cycle fairness
+stops at its first error (`+stop_on_error`), and a mutant build compiles at the
+level of its test's build. The two 2,000,000-cycle fairness
 runs at 128 arrays take about 20 minutes each, so they run in `make regress`
 rather than in `make test`, and a 400,000-cycle run at cap 4 on the same binary
 (`make test-sys128_fair_short`) stays in `make test`.
