@@ -592,7 +592,9 @@ Resets
 ------
 
 ``rst_ni`` resets every register, counter and state of the block to the values
-above, whatever the phase. The core-side outputs return to their mission values
+above, whatever the phase. The words held in the stream's data FIFO and mask
+queue are not reset, because their valid state is, and no word is read before a
+session writes it. The core-side outputs return to their mission values
 as given under Mission values, ``cut_req_o`` falls without ``done_o``, and the system must reset the core and lower ``cut_ack_i`` before
 the next session can take the core. No port accepts a transfer while the block
 is in reset: ``pready_o`` and ``pd_ready_o`` are low.

@@ -256,9 +256,14 @@ Outside the continuous integration (FLOW_HOME must point at the OpenROAD flow):
 | `make pnr-repair-report` | the sign-off table of the repair layout already built |
 | `make gl-test-repair` | one top-level test of the repair block (cold boot from a fuse image, analysis, chain loads, retests, program, cold boot) on the RTL of its layout build and then on its netlist |
 | `make gl-reset-repair` | the repair layout netlist started from X in Icarus, both resets held, every control output known after release, `repair_ready_o` low until the boot ends, and an APB read in the first cycle after reset |
+| `make synth-lbist` | ASAP7 synthesis of the logic BIST block at 256 chains, RING_W and MISR_W 64, 8 channel inputs and 8 signatures, its timing by path group, and cells and flops per unit |
+| `make pnr-lbist` | the stock OpenROAD flow on the same logic BIST configuration, its timing at both corners and the sign-off table |
+| `make pnr-lbist-report` | the sign-off table of the logic BIST layout already built |
+| `make gl-test-lbist` | one top-level test of the logic BIST block (pseudo-random sessions that pass and fail on a stuck-at fault with and without STOP_ON_FAIL, deterministic sessions with masks, stalls, a wrong header and an abort) on the RTL of its layout build and then on its netlist |
+| `make gl-reset-lbist` | the logic BIST layout netlist started from X in Icarus, every control output known after release, every core-side output at its mission value in and after reset, the reset value of every register, an APB read in the first cycle and a short session |
 
 The gate-level targets take the routed netlist of `make pnr` (or `make
-pnr-repair`) when there is one and the synthesized netlist otherwise, and print
+pnr-repair`, `make pnr-lbist`) when there is one and the synthesized netlist otherwise, and print
 which. `NETLIST=<file>` chooses another.
 
 File lists: rtl/obm.f is the design, rtl/obm_chk.f the bound checkers,
