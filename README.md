@@ -26,10 +26,10 @@ signature at every checkpoint and hands the core back after a reset. Its
 patterns are pseudo-random from a seed, or deterministic top-up patterns that
 arrive compressed on a 32-bit stream. It too is usable alone.
 
-This revision is release 1.2 with the logic BIST block added. The logic BIST
-block is not yet a release: its synthesis, layout, gate-level runs and
-coverage closure are still to come (see the known issues). The transparent
-BIST and repair blocks are unchanged from release 1.2 in their RTL.
+This revision is release 1.3, which adds the logic BIST block. The
+transparent BIST and repair blocks are unchanged from release 1.2 in their
+RTL, and the repair block's layout still misses its hold target at the fast
+corner by 7.24 ps (see the known issues).
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -230,9 +230,10 @@ headers, which took half the CPU of a build. The builds that mutants use keep
 Verilator's own split into many C++ files, so that a mutant's build takes every
 file it leaves unchanged from the compiler cache. The repair testbench keeps its
 tasks out of line, as the logic BIST testbench does, because Verilator
-otherwise copies every task into one coroutine at each call. The tests of the 128-array binary run under a make
-of their own, with job slots of its own, which starts its runs as soon as the
-binary is built, and every other job runs at a lower priority. A mutant's test
+otherwise copies every task into one coroutine at each call. The tests of the
+128-array binary run under a make of their own, with job slots of its own,
+which starts its runs as soon as the binary is built, and every other job runs
+at a lower priority. A mutant's test
 stops at its first error (`+stop_on_error`), and a mutant build compiles at the
 level of its test's build. The two 2,000,000-cycle fairness
 runs at 128 arrays take about 20 minutes each, so they run in `make regress`
@@ -306,7 +307,7 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone, three blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | 28 min 06 s on 8 cores (11,674 CPU s of user time and 1,001 s of system time) with an empty HOME and nothing else running; the 2-core run was not measured on this revision (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
+| `make ci` wall time on a clean clone, three blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | missed on 2 cores: after 90 minutes with `taskset -c 0,1` and an empty HOME the run had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs; the 8-core run was not measured on this revision (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -368,8 +369,7 @@ log (FAIL_LOG_DEPTH 8 or 4) or FAIL_LOG_EN = 0 saves a further 2,300 to 4,800
 cells.
 
 The logic BIST block's figures, each printed by the make target in its row on
-fixed seeds. Its synthesis and layout (`make synth-lbist`, `make pnr-lbist`) do
-not exist yet.
+fixed seeds.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -381,32 +381,45 @@ not exist yet.
 | fails over fault-free sessions with fresh seeds and the mask rule applied | 0 in 100 at CAPTURE 1 and 0 in 100 at CAPTURE 2 | 0 of 100 (4 chains masked), 0 of 100 (20 chains masked) | `make test-lbist_t_clean1`, `make test-lbist_t_clean2` |
 | sessions with one unknown source left unmasked | fail | 3 of 3 fail | `make test-lbist_t_unmasked` |
 | stuck-at coverage of the core model | reported, misses listed | 85.9 % (2,041 of 2,374) with 256 pseudo-random patterns, 99.8 % (2,370) with 22 deterministic top-up patterns; misses g64.in1, g83.in1, g241.in0 and g329.in2, each an AND input stuck at 1 | `make test-lbist_t_coverage` |
-| one-line RTL mutants of the logic BIST units (M47 to M61 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 13 caught, 1 proved equivalent with Yosys (M50), 1 waived (M55) | `make mutants` |
-| RTL line and branch coverage of the logic BIST block, its test-plan and checker cover points | 90 %, every cover point hit | 99.1 % lines, 98.9 % branches, every test-plan cover point hit, every checker cover point hit but the three excluded with their reasons | `make coverage` |
+| one-line RTL mutants of the logic BIST units (M47 to M61 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 13 caught, 1 proved equivalent with Yosys (M50), 1 waived (M55), on the final RTL | `make mutants` |
+| worst setup slack at 256 chains, RING_W and MISR_W 64, 8 channel inputs, 8 signatures, slow corner, before placement | 0 ps or more at 2.604 ns | +732.6 ps in to register (`cut_ack_i` to the sequencer's clock enable), +1,547.5 ps register to register, +751.0 ps register to output (`pd_ready_o`) | `make synth-lbist` |
+| worst hold slack, same, fast corner, before placement | 0 ps or more | +118.1 ps in to register, +27.6 ps register to register, +25.2 ps register to output | `make synth-lbist` |
+| cells and flops, same configuration | about 2,800 flops, under 20,000 cells | 18,571 cells and 3,333 flops (see known issues): register file 6,348 and 1,129, stream 5,156 and 1,056, compactor 3,123 and 577, decompressor 1,745 and 320, session 1,451 and 153, sequencer 748 and 98 | `make synth-lbist` |
+| routed logic BIST block, same configuration | every net routed, no router DRC violation | 0 of 19,720 nets unrouted, 0 DRC and 0 antenna violations, 20,680 standard cells on 2,878 um^2 (38 % utilization) | `make pnr-lbist` |
+| worst setup slack, routed logic BIST block, slow corner | 0 ps or more at 2.604 ns | +285.4 ps in to out (`rst_ni` to `cut_clk_en_o`), +743.3 ps in to register, +1,612.9 ps register to register, +648.0 ps register to output, TNS 0 | `make pnr-lbist` |
+| worst hold slack, routed logic BIST block, fast corner | 0 ps or more | +21.3 ps register to register, +66.8 ps in to register, +114.9 ps register to output, +165.6 ps in to out, TNS 0 | `make pnr-lbist` |
+| gate-level reset from X in Icarus, logic BIST layout build | every control output known after release, every core-side output at its mission value, APB read in the first cycle | pass on the synthesized and the routed netlist, 1,732 checks each | `make gl-reset-lbist` |
+| gate-level top-level test, logic BIST layout build (three pseudo-random sessions, one passing and two with a stuck-at fault, and four deterministic sessions with masks, stalls, a wrong header and an abort) | pass, checked against the reference model | pass on the RTL, the synthesized netlist and the routed netlist, 7 sessions and 180 checks each | `make gl-test-lbist` |
+| RTL line and branch coverage of the logic BIST block, its test-plan and checker cover points | 90 %, every cover point hit | 96.9 % lines (748 of 772), 96.5 % branches (277 of 287), 28 of 28 test-plan cover points, 64 of 66 checker cover points with the other 2 excluded with their reasons; measured on a tree part-way through the area cut of the register file and session, and not rerun on the final RTL (see known issues) | `make coverage` |
 | mission values outside a session, dead cycles around scan-enable changes, request only after the acknowledge is low | proved, bounded proofs with their depth | proved by abc pdr (unbounded) and k-induction at depth 8 on small fields and depth 20 on wide fields (dead cycles 1 to 15, SHIFT_DIV up to 16) | `make formal` |
 
 ## Known issues
 
-- `make ci` on 8 cores (28 min 06 s with the logic BIST block) is within 2 minutes of its 30-minute limit. The 128-array build and its runs are the longest chain, so more cores would not shorten it much. The 2-core run was not measured on this revision. The last measured one (77 min 33 s, release 1.2) used 81 % of the CPU time of its 8-core run, and at that ratio this revision's 12,675 CPU s on 8 cores come to about 86 minutes on 2 cores, within 4 minutes of the limit. The logic BIST block added 1,335 CPU s to the 8-core run. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
+- `make ci` misses its 90-minute limit on 2 cores. A run of this tree on a clean clone with `taskset -c 0,1` and an empty HOME, while the logic BIST layout ran on the other six cores, had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs after 90 minutes, and was not followed to its end. Meeting the limit needs shorter runs in `make test`, with the full runs in `make regress`, which this revision does not do. The 8-core run was not measured on this revision, because the machine was taken by the logic BIST layout while the 2-core run was on its other two cores. A profile of every recipe at 4 jobs, on a tree without the logic BIST probe tests and the 96-bit build, took 8,513 CPU s against 14,121 s before the build changes described under Build and test, and put the longest chain (the 128-array build and its fairness run) at about 12 minutes, so an 8-core run should take about 20 minutes. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 
 Logic BIST block:
 
-- The block is not a release yet. `make synth-lbist` (ASAP7 at 256 chains, timing at 2.604 ns, cells and flops per unit) and `make pnr-lbist` do not exist, and no gate-level test of the block has run. The 2.604 ns timing rests on the structure of the RTL only, and the longest paths are expected in the configuration check (a constant multiply and a 30-bit compare in the CHECK cycle) and the stream's 16-bit starvation counter.
-- The flop count at 256 chains with deterministic mode, counted from the RTL in doc/lbist_design.rst and not from synthesis, is 3,450 against the plan's estimate of about 2,800. The expected-signature table and the two-entry mask queue hold 1,024 of them, and the data FIFO of M + 4 words and a 64-bit register for the preselected expected signature were added for the stream rate and the compare timing.
-- Three checker cover points are excluded in dv/coverage/exclusions.txt because no test reaches them yet: a counter at saturation, a pulse inside the DEAD_POST window of a rise that an abort cut short, and a checkpoint strobe after a stop. The saturation of SESSIONS, FAILS and ABORTS is asserted on every increment but never reached.
-- Mutant M55 (the reset value of the stream's ready register) is waived, because `pd_ready_o` is gated by `rst_ni` and by the session window, which stays closed until that register has been rewritten. M50 is proved equivalent by `make mutants` at one configuration (100 chains on a 32-bit MISR). M59 was drawn with `lbist_meets` and is caught by `lbist_cfg_check`, which its row now names.
-- The testbench's tasks are kept out of line with Verilator's `no_inline_task`, because inlining every call made the C++ of the testbench six times larger and its build four times longer. Such a task reads the testbench's signals by reference, which Verilator warns of (IMPURE, switched off for these builds). The same tests pass with and without it.
-- The encoding target is measured on 40 cubes at 2 % care bits and 20 each at 1 % and 5 %, all encoded. The solver's cube search for the top-up patterns handles CAPTURE 1 only, and `lbist_t_detect` runs 12 pseudo-random patterns per fault.
-- The core model and the reference model share one netlist class, so an error in the capture function would affect both alike. The core model holds its flops in mission cycles instead of running a mission function.
-- The stream rate rule holds only for loads of at least M + 4 - G shifts (G the gap) and for records no longer than a pattern, which the specification states. At 512 chains a SHIFT_LEN of 16 or less makes steps wait.
+- The block has 3,333 flops at 256 chains with deterministic mode (`make synth-lbist`), against the plan's estimate of about 2,800, after one cut of its area. The estimate leaves out the static MASK register (256 flops) and counts about 150 counter flops where the specification's own counters take 168. The expected-signature table and the two-entry mask queue hold 1,024 of them, and the data FIFO of M + 4 words (396) is what keeps a source at one record per pattern period from stalling a load. The cells, 18,571, are under the budget of 20,000, but the session's count moved between 1,403 and 1,710 cells from one synthesis run to another as the units around it changed.
+- `make coverage` was not run to its end on the final RTL of the logic BIST block. Its last figures (96.9 % lines, 96.5 % branches) come from a tree part-way through the area cut, so the lines and branches of the final register file, session, stream and compactor are not counted yet.
+- Two checker cover points are excluded in dv/coverage/exclusions.txt with their reasons: the saturation of SESSIONS, FAILS and ABORTS, which needs 2^32 - 1 session ends, and a checkpoint strobe after a stop, which the sequencer never gives. The saturation is asserted on every increment but never reached in a run.
+- Mutant M55 (the reset value of the stream's ready register) is waived, because `pd_ready_o` is gated by `rst_ni` and by the session window, which stays closed until that register has been rewritten. M50 is proved equivalent by `make mutants` at one configuration (100 chains on a 32-bit MISR). M59 was drawn with `lbist_meets` and is caught by `lbist_cfg_check`, which its row names. M60 was redrawn on the register file's start strobe after the area cut removed the STATUS copy that it first hit.
+- The testbench's tasks are kept out of line with Verilator's `no_inline_task`, because inlining every call made the C++ of the testbench six times larger and its build four times longer. Such a task reads the testbench's signals by reference, which Verilator warns of (IMPURE, switched off for these builds and reported by `verilator --lint-only` on the testbench). Verilator 5.052 once stopped with a double free in a probe whose loop body with waits declared a local of a struct type, and the probe was rewritten around it.
+- The encoding target is measured on 40 cubes at 2 % care bits and 20 each at 1 % and 5 %, all encoded. The solver's cube search for the top-up patterns handles CAPTURE 1 only, and `lbist_t_detect` runs 12 pseudo-random patterns per fault and does not bound the number of faults predicted to fail.
+- The core model evaluates each capture with its own code, but it takes the gate list, the fault list and the mask rule's chain set from the reference model's netlist class, so an error in the netlist's generator or in the mask rule would affect both alike. The core model holds its flops in mission cycles instead of running a mission function.
+- The stream rate rule holds only for loads of at least M + 4 - G shifts (G the gap) and for records no longer than a pattern, which the specification states. At 512 chains a SHIFT_LEN of 16 or less makes steps wait. The reference model has no behaviour for a chain longer than SHIFT_LEN, which the specification leaves to the user.
 - `pd_ready_o`, `pslverr_o` and the four core-side control outputs pass through one gate after their registers (the session window, the busy refusal and the reset gating of the specification).
-- STATUS.DONE reads 0 in a transfer that completes in the cycle `done_o` rises, because the read data is taken in the first access cycle. IRQ_STATUS and the counters follow `done_o` by one cycle, as the specification states.
-- The mission-safety proofs assume the configuration steady from CHECK to the end of RELEASE, which rests on the register file's refusal of configuration writes and is not proved with them. `chain_si_o` is not in the proofs.
+- A register read returns the value of its first access-phase cycle, so STATUS.DONE reads 0 in a transfer whose PREADY cycle is the one in which `done_o` rises. IRQ_STATUS and the counters follow `done_o` by one cycle, as the specification states.
+- The mission-safety proofs assume the configuration steady from CHECK to the end of RELEASE, which rests on the register file's refusal of configuration writes and is not proved with them. `chain_si_o` is not in the proofs. No build has NUM_CHAINS between 2 and 511 that leaves the last mask word part-filled, except the 100-chain build.
+- The stream unit's data FIFO and mask queue words are not reset, as the specification states, and a reset from X (`make gl-reset-lbist`) leaves them unknown inside the block while every port is known.
+- PASSED needs every compared checkpoint to match and no stop, but the session does not check that COMPARED equals the number of checkpoints that the configuration gives. A sequencer fault that dropped a checkpoint would pass. No such fault is known.
+- No directed test holds the block reset for exactly one cycle. Two session checker properties over `$past` fired after such a reset in a random equivalence run of the area cut and were corrected, and the design behaved as specified.
+- The gate-level tests have no SDF timing, and the Verilator runs are 2-state. The deterministic sessions at gate level cover masks, stalls, a wrong header and an abort, but no starved stream, short record or SHIFT_DIV above 1.
 
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
 - `make pnr-repair` misses its hold target at the fast corner after two layout runs with a larger hold repair margin (HOLD_SLACK_MARGIN in syn/config_repair.mk). The best run, at 40 ps, misses by 7.24 ps (TNS -24.3 ps) on the write data and address pins of one fakeram7_64x25 macro of the table (`wd_in[10]`, `wd_in[17]`, `addr_in[2]` to `addr_in[4]`, hold requirement 181.2 ps), and meets every other sign-off figure: 0 of 30,402 nets unrouted, 0 DRC and 0 antenna violations, setup +198.4 ps. The run before it, at 60 ps, stopped in the clock-tree step when the resizer reached its buffer limit after 5,443 hold buffers. The earlier run at 25 ps missed by 10.1 ps (TNS -68.0 ps) on the same pins. A fix in the constraints or the RTL (a register placed next to the macro, or a hold margin on these pins alone) was not tried.
+- Mutant M36 names `repair_ana_stream`, whose watchdog stops the mutant's hang after 400,000 cycles where `repair_ana_exact` took 4,000,000, and M35 names `repair_e2e_flow`, which catches it after the first analysis. Both rows first named the test of their draw.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
 - The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
 - The analyzer's flops, counted from the RTL at 8 slots: the sub-analyzers 2,496, each slot's copy of its table row 568, the two front registers of the stream 334, the reduction stage 265, the state stage 63, the result and write registers 83, and control. Reading the row again at END instead of keeping it would save 568 flops for one more table-port cycle per END. Nothing was cut.
