@@ -390,7 +390,7 @@ fixed seeds.
 | worst hold slack, routed logic BIST block, fast corner | 0 ps or more | +21.3 ps register to register, +66.8 ps in to register, +114.9 ps register to output, +165.6 ps in to out, TNS 0 | `make pnr-lbist` |
 | gate-level reset from X in Icarus, logic BIST layout build | every control output known after release, every core-side output at its mission value, APB read in the first cycle | pass on the synthesized and the routed netlist, 1,732 checks each | `make gl-reset-lbist` |
 | gate-level top-level test, logic BIST layout build (three pseudo-random sessions, one passing and two with a stuck-at fault, and four deterministic sessions with masks, stalls, a wrong header and an abort) | pass, checked against the reference model | pass on the RTL, the synthesized netlist and the routed netlist, 7 sessions and 180 checks each | `make gl-test-lbist` |
-| RTL line and branch coverage of the logic BIST block, its test-plan and checker cover points | 90 %, every cover point hit | 96.9 % lines (748 of 772), 96.5 % branches (277 of 287), 28 of 28 test-plan cover points, 64 of 66 checker cover points with the other 2 excluded with their reasons; measured on a tree part-way through the area cut of the register file and session, and not rerun on the final RTL (see known issues) | `make coverage` |
+| RTL line and branch coverage of the logic BIST block, its test-plan and checker cover points | 90 %, every cover point hit | at least 96.6 % lines and 96.2 % branches, 28 of 28 test-plan cover points, 64 of 66 checker cover points with the other 2 excluded with their reasons; merged from the 2-core CI run's data of the final RTL without its three DET_EN = 0 runs, which had not run yet (see known issues) | `make coverage` |
 | mission values outside a session, dead cycles around scan-enable changes, request only after the acknowledge is low | proved, bounded proofs with their depth | proved by abc pdr (unbounded) and k-induction at depth 8 on small fields and depth 20 on wide fields (dead cycles 1 to 15, SHIFT_DIV up to 16) | `make formal` |
 
 ## Known issues
@@ -400,7 +400,7 @@ fixed seeds.
 Logic BIST block:
 
 - The block has 3,333 flops at 256 chains with deterministic mode (`make synth-lbist`), against the plan's estimate of about 2,800, after one cut of its area. The estimate leaves out the static MASK register (256 flops) and counts about 150 counter flops where the specification's own counters take 168. The expected-signature table and the two-entry mask queue hold 1,024 of them, and the data FIFO of M + 4 words (396) is what keeps a source at one record per pattern period from stalling a load. The cells, 18,571, are under the budget of 20,000, but the session's count moved between 1,403 and 1,710 cells from one synthesis run to another as the units around it changed.
-- `make coverage` was not run to its end on the final RTL of the logic BIST block. Its last figures (96.9 % lines, 96.5 % branches) come from a tree part-way through the area cut, so the lines and branches of the final register file, session, stream and compactor are not counted yet.
+- `make coverage` was not run to its end on the final RTL of the logic BIST block. Its figures (96.6 % lines, 96.2 % branches) were merged by scripts/coverage.py from the 2-core CI run's data before its three DET_EN = 0 runs had finished, so they are a lower bound.
 - Two checker cover points are excluded in dv/coverage/exclusions.txt with their reasons: the saturation of SESSIONS, FAILS and ABORTS, which needs 2^32 - 1 session ends, and a checkpoint strobe after a stop, which the sequencer never gives. The saturation is asserted on every increment but never reached in a run.
 - Mutant M55 (the reset value of the stream's ready register) is waived, because `pd_ready_o` is gated by `rst_ni` and by the session window, which stays closed until that register has been rewritten. M50 is proved equivalent by `make mutants` at one configuration (100 chains on a 32-bit MISR). M59 was drawn with `lbist_meets` and is caught by `lbist_cfg_check`, which its row names. M60 was redrawn on the register file's start strobe after the area cut removed the STATUS copy that it first hit.
 - The testbench's tasks are kept out of line with Verilator's `no_inline_task`, because inlining every call made the C++ of the testbench six times larger and its build four times longer. Such a task reads the testbench's signals by reference, which Verilator warns of (IMPURE, switched off for these builds and reported by `verilator --lint-only` on the testbench). Verilator 5.052 once stopped with a double free in a probe whose loop body with waits declared a local of a struct type, and the probe was rewritten around it.
