@@ -578,7 +578,9 @@ Offset  Register        Bits    Access  Reset        Field
 0x010   STATUS          2:0     RO      0            STATE: 0 BOOT, 1 IDLE, 2 CHAIN_LOAD, 3 PROGRAM
 \                       3       RO      0            READY, as ``repair_ready_o``
 \                       4       RO      0            UNLOCKED
-\                       12:8    RO      0            SLOTS, open and closing slots
+\                       12:8    RO      0            SLOTS, open and closing slots, and a BEGIN
+                                                     taken that waits for its slot, at most
+                                                     NUM_SLOTS
 \                       31:16   RO      0            FUSE_NEXT, valid after the boot
 0x014   CMD             0       WO      0            CHAIN_LOAD
 \                       1       WO      0            PROGRAM

@@ -200,6 +200,7 @@ module obm_repair_analyzer
   obr_err_t                                                         err_q;
   logic                                                             evt_analysis_q;
   logic                                                             evt_unrepairable_q;
+  logic                                                             lk_begin_live;
   logic          [                   4:0]                           slots_used;
 
   // Accept records into the lookup stage, or into the skid register while lookup stalls.
@@ -642,10 +643,18 @@ module obm_repair_analyzer
     end
   end
 
+  // Count a BEGIN in lookup that will open a slot as well, so that SLOTS does not read 0 between
+  // an END's table write and the slot of a BEGIN that waited for it. Such a BEGIN only waits
+  // when every slot is taken, so the count stops at NUM_SLOTS.
+  assign lk_begin_live = lk_valid_q && (lk_q.kind == OBR_REC_BEGIN) && (lk_pass || lk_wait);
+
   always_comb begin
     slots_used = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       slots_used = slots_used + 5'(slot_state_q[s] != SLOT_FREE);
+    end
+    if (lk_begin_live && (32'(slots_used) < NUM_SLOTS)) begin
+      slots_used = slots_used + 5'd1;
     end
   end
 

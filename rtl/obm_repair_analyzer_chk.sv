@@ -35,6 +35,8 @@ module obm_repair_analyzer_chk
     input logic                                sk_valid_q,
     input logic                                lk_valid_q,
     input logic                                lk_wait,
+    input logic                                lk_pass,
+    input logic                                lk_begin,
     input logic [ NUM_SLOTS-1:0]               closing_hit,
     input logic                                init_q,
     input logic [    SLOT_W-1:0]               init_slot_q,
@@ -63,6 +65,7 @@ module obm_repair_analyzer_chk
   } sub_t;
 
   logic [         4:0] used;
+  logic [         4:0] claimed;
   logic                memory_unique;
   logic [NUM_SUBS-1:0] sub_covers;
   logic [NUM_SUBS-1:0] sub_in_order;
@@ -83,6 +86,10 @@ module obm_repair_analyzer_chk
       end
     end
   end
+
+  // Add a BEGIN in lookup that will open a slot, up to the slot count
+  assign claimed = used + 5'(lk_valid_q && lk_begin && (lk_pass || lk_wait) &&
+      (32'(used) < NUM_SLOTS));
 
   // Look for a read of a memory whose END has not written its row
   always_comb begin
@@ -150,7 +157,13 @@ module obm_repair_analyzer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) memory_unique);
 
   a_slots_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_open == used);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_open == claimed);
+
+  a_slots_cover_skid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sk_valid_q |-> slots_open != '0);
+
+  a_slots_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_open) <= NUM_SLOTS);
 
   a_busy_with_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (used != '0) |-> ana_busy);
@@ -254,6 +267,8 @@ bind obm_repair_analyzer obm_repair_analyzer_chk #(
     .sk_valid_q   (sk_valid_q),
     .lk_valid_q   (lk_valid_q),
     .lk_wait      (lk_wait),
+    .lk_pass      (lk_pass),
+    .lk_begin     (lk_q.kind == OBR_REC_BEGIN),
     .closing_hit  (closing_hit),
     .init_q       (init_q),
     .init_slot_q  (init_slot_q),
