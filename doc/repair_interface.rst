@@ -424,7 +424,8 @@ Programming one record
 The record goes to word ``w`` = FUSE_NEXT:
 
 1. If ``w`` = FUSE_WORDS, programming stops with PGM_FULL.
-2. Read ``w``. If it is not blank, programming stops with PGM_NOT_BLANK.
+2. Read ``w``. If it is not blank, FUSE_NEXT moves to ``w + 1`` and
+   programming stops with PGM_NOT_BLANK.
 3. Pulse each bit of 29:0 that is 1 in the encoded word, in increasing order.
 4. Read ``w`` back. Pulse again each bit that should be 1 and reads 0, and read
    back, up to RETRY times.

@@ -773,6 +773,7 @@ module obm_repair_loader
               end
               default: begin
                 err_q.pgm_not_blank <= 1'b1;
+                fuse_next_q         <= fuse_next_q + 1'b1;
                 step_q              <= STEP_IDLE;
                 op_q                <= OBR_LSTATE_IDLE;
                 hold_q              <= 1'b0;
