@@ -48,13 +48,15 @@ set_output_delay -clock clk -max [expr {0.50 * $clk_period}] $status_out
 set_output_delay -clock clk -min 0 $status_out
 
 # Chain data hops. The last segment changes chain_si_i only at a strobe edge, and the block
-# samples it at a shift edge at least CHAIN_DIV cycles later. chain_so_o changes one cycle
-# before the shift strobe rises and is sampled at the end of the strobe cycle, so it gets two
-# cycles at any CHAIN_DIV.
-set_multicycle_path -setup $chain_div -from $chain_in
-set_multicycle_path -hold [expr {$chain_div - 1}] -from $chain_in
-set_multicycle_path -setup 2 -to $chain_out
-set_multicycle_path -hold 1 -to $chain_out
+# samples it at a shift edge at least CHAIN_DIV cycles later. Above CHAIN_DIV 1, chain_so_o is
+# set two cycles before the edge that samples it into segment 0. At CHAIN_DIV 1 both hops are
+# single-cycle paths, so the multicycle lines are left out.
+if {$chain_div > 1} {
+  set_multicycle_path -setup $chain_div -from $chain_in
+  set_multicycle_path -hold [expr {$chain_div - 1}] -from $chain_in
+  set_multicycle_path -setup 2 -to $chain_out
+  set_multicycle_path -hold 1 -to $chain_out
+}
 
 # Drive and load at the boundary
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
