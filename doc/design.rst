@@ -226,8 +226,9 @@ marks its array, a terminal event clears it, and PARKED or ABORTED for a mission
 write or a stall sets the due bit again. The RESTORING decode still skips an
 array that is in flight or started in the same cycle, although the settle window
 rules out both. A settle counter blocks decisions for ``SETTLE_CYCLES`` cycles
-after reset, which obm_ctrl sets to 2 * NUM_ARRAYS + 4 * L + 16 for L tree
-levels. A prescaler and eight period timers set due bits on expiry.
+after reset, which obm_ctrl sets to the length of the settle window given in
+the interface specification (Settle window). A prescaler and eight period
+timers set due bits on expiry.
 
 Each domain count is as wide as the largest domain of the build needs, because a
 count never exceeds the arrays of its domain, and the checker compares every count

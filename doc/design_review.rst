@@ -166,8 +166,8 @@ Findings
        and a START issued before a RESTORING arrives would be counted twice.
      - high
      - Restoring arrays are in flight and take cap slots, without exclusion.
-       The scheduler issues no START for 2 * NUM_ARRAYS + 4 * L + 16 cycles
-       after bist reset release (L tree levels).
+       The scheduler issues no START during the settle window after bist
+       reset release (interface specification, Settle window).
      - sched (dr6_restore), sys_sched (settle and restore), SETTLE_WINDOW
        variant of obm_tile_msg.
    * - DR-18

@@ -165,11 +165,10 @@ In the first cycle after release, every register holds its reset value and the
 TIMESTAMP counter reads 0. An APB transfer can start its setup phase in that
 cycle. Each tile whose map is dirty sends RESTORING, restores the map on its own
 and then sends ABORTED with cause bist reset. The scheduler counts these arrays
-in flight and issues no START for 2 * NUM_ARRAYS + 4 * L + 16 cycles after
-release, where L is the number of tree levels (the settle window,
-STATUS.SETTLING). Each tile can send two events in that time (RESTORING and, for
-a short restore, its ABORTED), and the root takes one event per cycle, so every
-RESTORING reaches the controller before any decision.
+in flight and issues no START during the settle window after release
+(STATUS.SETTLING, see Settle window). Each tile can send two events in that
+time (RESTORING and, for a short restore, its ABORTED), and the root takes one
+event per cycle, so every RESTORING reaches the controller before any decision.
 
 Mission reset alone
 ~~~~~~~~~~~~~~~~~~~
@@ -693,13 +692,14 @@ is below CAP again. Lowering CAP aborts nothing.
 Settle window
 ~~~~~~~~~~~~~
 
-For 2 * NUM_ARRAYS + 4 * L + 16 cycles after bist reset release, where L is the
-number of tree levels (STATUS.SETTLING = 1), no
-START is issued, so every RESTORING reaches the controller before the first
-decision. Each RESTORING marks its array in flight and adds to the charge. A tile
-sends RESTORING only in its first cycle after bist reset, so a RESTORING never
-finds its array already in flight, and the checkers treat one that does as an
-error.
+For 2 * NUM_ARRAYS + 4 * L + 16 cycles after bist reset release
+(STATUS.SETTLING = 1), no START is issued, so every RESTORING reaches the
+controller before the first decision. L = ceil(log_RADIX(NUM_ARRAYS)), at least
+1, is the number of levels of network nodes. At 4 arrays and radix 4, L is 1
+and the window is 28 cycles. Each RESTORING marks its array in flight and adds
+to the charge. A tile sends RESTORING only in its first cycle after bist reset,
+so a RESTORING never finds its array already in flight, and the checkers treat
+one that does as an error.
 
 Soft disable
 ~~~~~~~~~~~~
@@ -716,9 +716,10 @@ Starvation
 
 The results unit keeps a consecutive-abort count per array. Every ABORTED with a
 cause other than bist reset, and every PARKED, adds 1 (saturating at 255). The
-array is marked starved when the count reaches its domain's STARVE_LIMIT
-(0 means never), and at once by PARKED. Any DONE clears the count and the
-starved mark. The STARVED interrupt is raised when an array becomes starved.
+array is marked starved when the count after an abort is at or above its
+domain's STARVE_LIMIT (0 means never), and at once by PARKED. Any DONE clears
+the count and the starved mark. The STARVED interrupt is raised when an array
+becomes starved.
 
 Registers
 ---------
@@ -801,9 +802,9 @@ Offset  Register        Bits    Access    Reset               Field
 0x040   ARRAY_EN[j]     31:0    RW        1 for each array    bit i enables array 32j+i, j = 0 to 3
         (+4j)                                                 (absent arrays RO 0)
 0x050   ARRAY_DUE[j]    31:0    W1S       0                   due bit of array 32j+i
-        (+4j)
+        (+4j)                                                 (absent arrays RO 0)
 0x060   ARRAY_INFLIGHT  31:0    RO        0                   in-flight bit of array 32j+i
-        [j] (+4j)
+        [j] (+4j)                                             (absent arrays RO 0)
 0x800   ARRAY_STATUS    1:0     RO        0                   STATE (0 idle, 1 running, 2 restoring, 3 parked)
         [k] (+4k)
 \                       3:2     RO        0                   OUTCOME of the last terminal event (0 none, 1 pass,
@@ -818,7 +819,7 @@ Offset  Register        Bits    Access    Reset               Field
 
 TIMESTAMP reads 0 in the first cycle after bist reset release. A read returns
 its value in the first access-phase cycle. SETTLING reads 1 from release for
-2 * NUM_ARRAYS + 4 * L + 16 cycles (L tree levels).
+the settle window (see Settle window).
 
 Domain pages
 ~~~~~~~~~~~~
@@ -847,9 +848,9 @@ Offset  Register      Bits    Access  Reset  Field
 Results and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The results unit takes every terminal event in the cycle the controller accepts
-it and updates the array status, the domain counters, the interrupt status and
-the fail log. Events never wait for it.
+The results unit registers each terminal event in the cycle the controller
+accepts it and updates the array status, the domain counters, the interrupt
+status and the fail log in the next cycle. Events never wait for it.
 
 =========================  ===================================================================
 Event                      Updates
@@ -857,8 +858,8 @@ Event                      Updates
 DONE, mask zero            RUN_COUNT +1, CONSEC_ABORTS and STARVED cleared, OUTCOME pass
 DONE, mask nonzero         RUN_COUNT +1, FAIL_COUNT +1, log push, FAIL interrupt,
                            CONSEC_ABORTS and STARVED cleared, OUTCOME fail
-ABORTED, not bist reset    ABORT_COUNT +1, CONSEC_ABORTS +1, STARVED when the count reaches
-                           STARVE_LIMIT, OUTCOME aborted
+ABORTED, not bist reset    ABORT_COUNT +1, CONSEC_ABORTS +1, STARVED when the count is at or
+                           above STARVE_LIMIT, OUTCOME aborted
 ABORTED, bist reset        ABORT_COUNT +1, OUTCOME aborted
 PARKED                     ABORT_COUNT +1, CONSEC_ABORTS +1, STARVED at once, OUTCOME aborted
 ABORTED or PARKED,         also FAIL_COUNT +1, log push with ABORTED = 1, FAIL interrupt

@@ -330,7 +330,8 @@ same. One cycle later IRQ_STATUS bit ``result - 1`` is set and ``irq_o``
 follows it, SESSIONS adds 1, FAILS adds 1 on FAILED and ABORTS adds 1 on
 ABORTED. ``done_o`` and ``pass_o`` fall, and STATUS.RESULT returns to NONE, in
 the CHECK cycle of the next session. APPLIED, CYCLES, CHECKPOINTS and FAIL_SIG
-are cleared in CHECK and count while the session runs. CYCLES is 0 for a session that never reached
+read 0 from the CHECK cycle on, as STATUS.RESULT does, and count while the
+session runs. CYCLES is 0 for a session that never reached
 SETTLE.
 
 Decompressor
