@@ -98,6 +98,7 @@ package obm_repair_e2e_pkg;
     bit          [31:0] exp_err;
     bit          [ 5:0] exp_irq;
     int unsigned        num_slots;
+    bit                 program_stopped;
 
     // Open analysis slots of the predictor
     typedef struct {
@@ -143,7 +144,10 @@ package obm_repair_e2e_pkg;
     endfunction
 
     function bit [31:0] window_word(int unsigned mem, int unsigned offset);
-      obr_row_t row = exp_row[mem];
+      return row_word(exp_row[mem], offset);
+    endfunction
+
+    function bit [31:0] row_word(obr_row_t row, int unsigned offset);
       case (offset)
         0: return {29'd0, row.state};
         4: return spare_word(row.row[0]);
@@ -401,12 +405,25 @@ package obm_repair_e2e_pkg;
 
     function obr_spare_t program_spare(int unsigned mem, bit [1:0] kind, int unsigned index,
                                        obr_spare_t spare);
-      if (!spare.en || !spare.in_mem || spare.fused) return spare;
+      if (program_stopped || !spare.en || !spare.in_mem || spare.fused) return spare;
+
+      // Stop on a full array
       if (exp_fuse_next >= E2E_FUSE_WORDS) begin
         exp_err[16] = 1'b1;
         exp_irq[OBR_IRQ_PROGRAM] = 1'b1;
+        program_stopped = 1'b1;
         return spare;
       end
+
+      // Step past a word that is not blank and stop
+      if (exp_fuse[exp_fuse_next] != '0) begin
+        exp_fuse_next++;
+        exp_err[17] = 1'b1;
+        exp_irq[OBR_IRQ_PROGRAM] = 1'b1;
+        program_stopped = 1'b1;
+        return spare;
+      end
+
       exp_fuse[exp_fuse_next] = encode(kind, mem, index, spare.addr);
       exp_fuse_next++;
       exp_records++;
@@ -415,6 +432,7 @@ package obm_repair_e2e_pkg;
     endfunction
 
     function void predict_program();
+      program_stopped = 1'b0;
       for (int k = 0; k < E2E_MEMS; k++) begin
         for (int i = 0; i < E2E_GEOM[k].spare_rows; i++) begin
           exp_row[k].row[i] = program_spare(k, OBR_KIND_ROW, i, exp_row[k].row[i]);

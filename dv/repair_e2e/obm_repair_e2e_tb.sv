@@ -316,6 +316,7 @@ module obm_repair_e2e_tb
       "cmd":    test_cmd();
       "irq":    test_irq();
       "clear":  test_clear();
+      "slots":  test_slots();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

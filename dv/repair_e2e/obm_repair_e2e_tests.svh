@@ -1058,3 +1058,231 @@ task automatic test_clear();
   u_engine.drain();
   stream_checks("after the last CLEAR");
 endtask
+
+// Window words of two rows differ
+function automatic bit rows_differ(obr_row_t first, obr_row_t second);
+  for (int offset = 0; offset <= 16; offset += 4) begin
+    if (pred.row_word(first, offset) != pred.row_word(second, offset)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Pick none or one FAIL record for a retest, so that its result differs from the row it
+// starts from. Returns 0 when no such record was found, with no record picked.
+function automatic bit pick_retest(input int unsigned mem, input obr_row_t row,
+                                   ref int unsigned addrs[$], ref mask_t masks[$],
+                                   output obr_row_t result);
+  bit unrepairable;
+  bit none_first = $urandom_range(1) == 0;
+  for (int attempt = 0; attempt < 10; attempt++) begin
+    addrs.delete();
+    masks.delete();
+    if (attempt != 9 && !(attempt == 0 && none_first)) begin
+      addrs.push_back($urandom_range(E2E_GEOM[mem].depth - 1));
+      masks.push_back(random_mask(mem, 1));
+    end
+    result = pred.analyze(mem, row, addrs, masks, unrepairable);
+    if (rows_differ(result, row)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Row of each memory before its last retest, for the report of a stale read
+obr_row_t    retest_start[E2E_MEMS];
+int unsigned retests_sent = 0;
+int unsigned retests_quiet = 0;
+int unsigned retests_changed = 0;
+
+// Queue one round: for each memory an analysis and one or two retests, each END and the
+// BEGIN after it kept back to back, merged at random. Returns the number of records.
+function automatic int unsigned retest_round(input int unsigned mems[$]);
+  record_t lists[$][$];
+  bit joined[$][$];
+  int unsigned total = 0;
+  foreach (mems[n]) begin
+    int unsigned mem = mems[n];
+    obr_row_t row = pred.exp_row[mem];
+    record_t list[$];
+    bit join_next[$];
+    int unsigned addrs[$];
+    mask_t masks[$];
+    bit unrepairable;
+
+    // Queue the first analysis
+    list.push_back(u_engine.make_record(OBR_REC_BEGIN, mem, 0, '0,
+                                        $urandom_range(1) == 0 ? 0 : $urandom_range(3)));
+    join_next.push_back(1'b0);
+    repeat ($urandom_range(2)) begin
+      addrs.push_back($urandom_range(E2E_GEOM[mem].depth - 1));
+      masks.push_back(random_mask(mem, 1 + $urandom_range(1)));
+      list.push_back(u_engine.make_record(OBR_REC_FAIL, mem, addrs[$], masks[$],
+                                          $urandom_range(3) == 0 ? 1 : 0));
+      join_next.push_back(1'b0);
+    end
+    row = pred.analyze(mem, row, addrs, masks, unrepairable);
+
+    // Queue the retests, each END and the BEGIN after it back to back
+    repeat (1 + $urandom_range(1)) begin
+      obr_row_t result;
+      list.push_back(u_engine.make_record(OBR_REC_END, mem));
+      join_next.push_back(1'b1);
+      list.push_back(u_engine.make_record(OBR_REC_BEGIN, mem));
+      join_next.push_back(1'b0);
+      if (pick_retest(mem, row, addrs, masks, result)) retests_changed++;
+      if (addrs.size() == 0) retests_quiet++;
+      foreach (addrs[i]) begin
+        list.push_back(u_engine.make_record(OBR_REC_FAIL, mem, addrs[i], masks[i]));
+        join_next.push_back(1'b0);
+      end
+      retests_sent++;
+      retest_start[mem] = row;
+      row = result;
+    end
+    list.push_back(u_engine.make_record(OBR_REC_END, mem));
+    join_next.push_back(1'b0);
+    total += list.size();
+    lists.push_back(list);
+    joined.push_back(join_next);
+  end
+
+  // Merge the memories, keeping each END with the BEGIN after it
+  while (lists.size() != 0) begin
+    int unsigned pick = $urandom_range(lists.size() - 1);
+    bit more;
+    do begin
+      more = joined[pick][0];
+      u_engine.direct_queue.push_back(lists[pick].pop_front());
+      void'(joined[pick].pop_front());
+    end while (more);
+    if (lists[pick].size() == 0) begin
+      lists.delete(pick);
+      joined.delete(pick);
+    end
+  end
+  return total;
+endfunction
+
+// Poll STATUS back to back, from a few records before the end of the stream plus a delay,
+// until a read that started after the last record was taken shows SLOTS 0. Returns the
+// cycles from the last take to the start of that read.
+task automatic poll_slots(input int unsigned total, input int unsigned lead,
+                          input int unsigned delay, output int unsigned offset,
+                          output int unsigned polls);
+  logic [31:0] status;
+  @(negedge clk);
+  while (u_engine.taken_count + lead < total) @(negedge clk);
+  repeat (delay) @(negedge clk);
+  apb.align();
+  polls = 0;
+  offset = 0;
+  forever begin
+    bit after_last = u_engine.taken_count == total;
+    time start = $time;
+    reg_read(REG_STATUS, status);
+    polls++;
+    if (status[12:8] > NUM_SLOTS)
+      fail($sformatf("STATUS.SLOTS reads %0d, above NUM_SLOTS", status[12:8]));
+    if (after_last && status[12:8] == 0) begin
+      offset = int'((start - u_engine.last_take) / (2 * HALF_PERIOD));
+      break;
+    end
+    if (polls >= 200) begin
+      fail($sformatf("STATUS.SLOTS reads %0d after %0d polls, 0 expected", status[12:8], polls));
+      break;
+    end
+  end
+endtask
+
+// Retests of a memory right after its END, with software trusting STATUS.SLOTS
+task automatic test_slots();
+  int unsigned rounds = 160;
+  int unsigned offsets[8] = '{default: 0};
+  int unsigned polls_total = 0;
+  int unsigned quick_total = 0;
+  int unsigned stale_reads = 0;
+  int unsigned offsets_seen = 0;
+  pred.predict_init(NUM_SLOTS);
+  pred.clear_stuck();
+  cold_boot();
+  clear_status();
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned mems[$];
+    int unsigned count = NUM_SLOTS > 2 ? 1 + $urandom_range(2) : 1;
+    int unsigned total;
+    int unsigned offset;
+    int unsigned polls;
+    int unsigned lead = $urandom_range(3);
+    int unsigned delay = $urandom_range(3);
+    int unsigned mismatches = 0;
+
+    // Pick the memories of the round
+    while (mems.size() < count) begin
+      int unsigned mem = $urandom_range(E2E_MEMS - 1);
+      bit used = 1'b0;
+      foreach (mems[i]) if (mems[i] == mem) used = 1'b1;
+      if (!used) mems.push_back(mem);
+    end
+
+    // Stream the round and poll STATUS.SLOTS
+    u_engine.clear_stats();
+    total = retest_round(mems);
+    fork
+      u_engine.drain();
+      poll_slots(total, lead, delay, offset, polls);
+    join
+    consume();
+
+    // Load the chain right after the poll in some rounds. No slot is open, so it is taken.
+    if (round % 20 == 9) chain_load($sformatf("round %0d", round));
+    polls_total += polls;
+    quick_total += u_engine.quick_retests;
+    offsets[offset < 7 ? offset : 7]++;
+
+    // Read back the result of each memory's last END
+    foreach (mems[n]) begin
+      int unsigned mem = mems[n];
+      for (int word = 0; word <= 16; word += 4) begin
+        logic [31:0] data;
+        window_read(mem, word, data);
+        if (data !== pred.window_word(mem, word)) begin
+          bit stale = data === pred.row_word(retest_start[mem], word);
+          mismatches++;
+          if (stale) stale_reads++;
+          fail({
+            $sformatf("round %0d: memory %0d window 0x%02h reads 0x%08h ", round, mem, word, data),
+            $sformatf("after STATUS.SLOTS read 0 %0d cycles after the last record, ", offset),
+            $sformatf("0x%08h expected from the last END", pred.window_word(mem, word)),
+            stale ? ", the result of the END before" : ""
+          });
+        end
+      end
+    end
+    if (round % 20 == 19 || mismatches != 0)
+      note($sformatf(
+           "round %0d: %0d memories, %0d records, SLOTS 0 after %0d polls, offset %0d",
+           round,
+           mems.size(),
+           total,
+           polls,
+           offset
+           ));
+    if (round % 40 == 39) stream_checks($sformatf("after round %0d", round));
+  end
+
+  // Report the stimulus
+  for (int i = 0; i < 8; i++) if (offsets[i] != 0) offsets_seen++;
+  note($sformatf("%0d retests, %0d without FAIL, %0d changing the row, %0d BEGIN within %s",
+                 retests_sent, retests_quiet, retests_changed, quick_total,
+                 "three cycles of their END"));
+  note($sformatf("STATUS polls %0d, cycles from the last record to the SLOTS 0 read:%s",
+                 polls_total,
+                 $sformatf(" 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7+:%0d", offsets[0],
+                           offsets[1], offsets[2], offsets[3], offsets[4], offsets[5],
+                           offsets[6], offsets[7])));
+  if (stale_reads != 0)
+    note($sformatf("%0d window words held the result of the END before", stale_reads));
+  if (retests_changed * 4 < retests_sent * 3)
+    fail($sformatf("only %0d of %0d retests change the row", retests_changed, retests_sent));
+  if (offsets_seen < 3) fail($sformatf("polling met only %0d offsets", offsets_seen));
+  stream_checks("at the end");
+endtask

@@ -35,6 +35,11 @@ module obm_repair_engine
   int unsigned stall_cycles = 0;
   bit          stream_enabled = 1'b1;
 
+  // Last record taken and retests taken within three cycles of their memory's END
+  record_t     last_taken;
+  time         last_take = 0;
+  int unsigned quick_retests = 0;
+
   // Record picked for the stream and not yet offered
   record_t     current;
   bit          holding = 1'b0;
@@ -57,6 +62,7 @@ module obm_repair_engine
     fail_valid_cycles = 0;
     fail_taken = 0;
     stall_cycles = 0;
+    quick_retests = 0;
   endfunction
 
   function automatic record_t make_record(bit [1:0] kind, int unsigned mem, int unsigned addr = 0,
@@ -248,7 +254,12 @@ module obm_repair_engine
           taken = 1'b1;
           taken_count++;
           if (fs_kind_o == OBR_REC_FAIL) fail_taken++;
-          taken_log.push_back(make_record(fs_kind_o, fs_mem_o, fs_addr_o, fs_mask_o));
+          if (fs_kind_o == OBR_REC_BEGIN && last_taken.kind == OBR_REC_END &&
+              last_taken.mem == fs_mem_o && $time - last_take <= 3 * 2 * HALF_PERIOD)
+            quick_retests++;
+          last_taken = make_record(fs_kind_o, fs_mem_o, fs_addr_o, fs_mask_o);
+          last_take  = $time;
+          taken_log.push_back(last_taken);
         end else begin
           stall_cycles++;
         end

@@ -25,6 +25,7 @@ $(eval $(call obm_repair_e2e_run,repair_e2e_abort,$(E2E_RUN) +test=abort +watchd
 $(eval $(call obm_repair_e2e_run,repair_e2e_cmd,$(E2E_RUN) +test=cmd +watchdog=200000))
 $(eval $(call obm_repair_e2e_run,repair_e2e_irq,$(E2E_RUN) +test=irq +watchdog=200000))
 $(eval $(call obm_repair_e2e_run,repair_e2e_clear,$(E2E_RUN) +test=clear +watchdog=200000))
+$(eval $(call obm_repair_e2e_run,repair_e2e_slots,$(E2E_RUN) +test=slots +watchdog=100000))
 
 # One slot, for slot overflow and a BEGIN that waits for another memory's END
 $(eval $(call obm_test,repair_e2e_stream_slot1,obm_repair_e2e_tb,$(E2E_FILES) -GBUILD=1,$(E2E_RUN) +test=stream +watchdog=200000))
