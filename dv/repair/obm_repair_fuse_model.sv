@@ -35,6 +35,7 @@ module obm_repair_fuse_model #(
   bit [31:0] cells[WORDS];
   bit [31:0] dead[WORDS];
   bit [31:0] late[WORDS];
+  bit [31:0] stuck[WORDS];
   int unsigned late_pulses[int unsigned];
 
   // Coin for aborted pulses, fixed seed
@@ -76,8 +77,9 @@ module obm_repair_fuse_model #(
     cells[word] = value;
   endfunction
 
+  // A cell stuck at 1 reads 1 whether blown or not
   function bit [31:0] peek(int unsigned word);
-    return cells[word];
+    return cells[word] | stuck[word];
   endfunction
 
   function void set_dead_bit(int unsigned word, int unsigned bitpos);
@@ -89,10 +91,15 @@ module obm_repair_fuse_model #(
     late_pulses[word*32+bitpos] = 0;
   endfunction
 
+  function void set_stuck_bit(int unsigned word, int unsigned bitpos);
+    stuck[word][bitpos] = 1'b1;
+  endfunction
+
   function void clear_faults();
     for (int unsigned w = 0; w < WORDS; w++) begin
       dead[w] = '0;
       late[w] = '0;
+      stuck[w] = '0;
     end
     late_pulses.delete();
   endfunction
@@ -124,7 +131,7 @@ module obm_repair_fuse_model #(
   always_comb begin
     rdata_o = 'x;
     if (read_i && read_high + 1 >= t_read && addr_i == addr_q && int'(addr_i) < WORDS)
-      rdata_o = cells[addr_i];
+      rdata_o = cells[addr_i] | stuck[addr_i];
   end
 
   /* verilator lint_off BLKSEQ */

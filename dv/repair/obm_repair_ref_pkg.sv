@@ -449,7 +449,12 @@ package obm_repair_ref_pkg;
         int unsigned w = fuse_next;
         bit ok;
         if (w == fuse_words) return ERR_PGM_FULL;
-        if (fuse[w] != 0) return ERR_PGM_NOT_BLANK;
+
+        // A word that is not blank is passed over, and programming stops
+        if (fuse[w] != 0) begin
+          fuse_next = w + 1;
+          return ERR_PGM_NOT_BLANK;
+        end
 
         // Data and check bits
         for (int unsigned b = 0; b < 30; b++) begin

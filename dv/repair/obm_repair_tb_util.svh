@@ -46,6 +46,12 @@ function automatic void late_bit(int unsigned word, int unsigned bitpos);
   ref_model.late_pulses[word*32+bitpos] = 0;
 endfunction
 
+// A cell stuck at 1, which reads 1 without a pulse
+function automatic void stuck_bit(int unsigned word, int unsigned bitpos);
+  u_fuse.set_stuck_bit(word, bitpos);
+  ref_model.fuse[word][bitpos] = 1'b1;
+endfunction
+
 // Take the fuse cells as the macro left them, after an aborted pulse
 function automatic void take_fuse_cells();
   foreach (ref_model.fuse[w]) ref_model.fuse[w] = u_fuse.peek(w);

@@ -1189,6 +1189,273 @@ task automatic test_timing();
   check_all("cold boot at the reset timing");
 endtask
 
+// STATUS.SLOTS counts open and closing slots and a BEGIN taken that waits for its slot, and
+// once it has counted an END's slot down the table window returns that END's result
+
+// Hand-off between the stream thread and the APB thread of one try
+bit slots_begun = 1'b0;
+bit slots_release = 1'b0;
+longint unsigned slots_begin_at = 0;
+
+// Three rows of a memory, each with three failing bits of its own. Every order of R, R, C, C
+// runs out of letters on the third row, so a memory of at most two spare rows and two spare
+// IOs is unrepairable.
+task automatic fail_three_rows(int unsigned mem);
+  /* verilator no_inline_task */
+  for (int unsigned i = 0; i < 3; i++) begin
+    bit [OBR_MAX_WIDTH-1:0] mask = '0;
+    for (int unsigned j = 0; j < 3; j++) mask[3*i+j] = 1'b1;
+    offer(OBR_REC_FAIL, mem, (5 * i + 1) * GEOM[mem].row_mux, mask);
+  end
+endtask
+
+// Read STATUS back to back, from a falling edge, until SLOTS reads 0, every SLOTS at most
+// NUM_SLOTS, then read the STATE word of a memory's window. The edges at which the reads
+// sampled are counted from the edge at which the BEGIN under test was taken.
+task automatic slots_poll_zero(int unsigned mem, string what, output logic [31:0] state_word,
+                               output int zero_at, output string seen);
+  /* verilator no_inline_task */
+  logic [31:0] status;
+  obm_apb_result_t result;
+  int unsigned reads = 0;
+  seen = "";
+  do begin
+    host.read(16'(REG_STATUS), status);
+    reads++;
+    zero_at = int'(cycle - 1 - slots_begin_at);
+    seen = {seen, $sformatf(" %0d@+%0d", status[12:8], zero_at)};
+    if (status[12:8] > NUM_SLOTS)
+      error($sformatf("%s: STATUS.SLOTS reads %0d at edge +%0d, above NUM_SLOTS %0d", what,
+                      status[12:8], zero_at, NUM_SLOTS));
+  end while (status[12:8] != 0 && reads < 40);
+  if (status[12:8] != 0) error($sformatf("%s: STATUS.SLOTS never read 0:%s", what, seen));
+  host.expect_waits = -1;
+  host.xfer(1'b0, 16'(REG_WINDOW + 32 * mem), '0, 4'h0, 3'b001, result);
+  host.expect_waits = 1;
+  if (result.slverr || result.waits < 2 || result.waits > 4)
+    error($sformatf("%s: window read of memory %0d, PSLVERR %0d, %0d wait states", what, mem,
+                    result.slverr, result.waits));
+  state_word = result.rdata;
+endtask
+
+// Check the model's word against the window word read once SLOTS fell to 0
+function automatic void slots_check_window(int unsigned mem, string what, logic [31:0] state_word,
+                                           int zero_at, string seen, int unsigned expected_state);
+  bit [31:0] expected = ref_model.window_word(ref_model.rows[mem], 0);
+  if (expected != expected_state)
+    error($sformatf("%s: model gives STATE %0d for memory %0d, %0d expected", what, expected, mem,
+                    expected_state));
+  if (state_word !== expected)
+    error($sformatf({"%s: STATUS.SLOTS read 0 at edge +%0d after the BEGIN was taken, then the ",
+                     "window STATE of memory %0d reads %0d, %0d (the last END's result) expected; ",
+                     "SLOTS@edge:%s"}, what, zero_at, mem, state_word, expected, seen));
+endfunction
+
+// BEGIN, three failing rows and END of a memory, an idle gap, then BEGIN and END of the same
+// memory. STATUS is read from offset cycles after the second BEGIN was taken.
+task automatic slots_try_same(int unsigned mem, int unsigned gap, int unsigned offset);
+  /* verilator no_inline_task */
+  string what = $sformatf("same memory %0d, gap %0d, offset %0d", mem, gap, offset);
+  logic [31:0] state_word;
+  int zero_at;
+  string seen;
+  offer(OBR_REC_BEGIN, mem, 0, '0);
+  fail_three_rows(mem);
+  offer(OBR_REC_END, mem, 0, '0);
+  if (ref_model.rows[mem].state != OBR_STATE_UNREPAIRABLE)
+    error($sformatf("%s: model gives state %0d after the first END, UNREPAIRABLE expected", what,
+                    ref_model.rows[mem].state));
+  slots_begun = 1'b0;
+  wait_cycles(gap);
+  fork
+    begin
+      offer(OBR_REC_BEGIN, mem, 0, '0);
+      slots_begin_at = last_take_cycle;
+      slots_begun = 1'b1;
+      offer(OBR_REC_END, mem, 0, '0);
+    end
+    begin
+      wait (slots_begun);
+      wait_cycles(offset);
+      slots_poll_zero(mem, what, state_word, zero_at, seen);
+    end
+  join
+  progress($sformatf("%s: SLOTS@edge:%s, window STATE %0d", what, seen, state_word));
+  slots_check_window(mem, what, state_word, zero_at, seen, OBR_STATE_CLEAN);
+  settle();
+  reg_check(REG_STATUS, what);
+endtask
+
+// Every slot busy: memory a open, memory m closing after an unrepairable analysis. A BEGIN of
+// memory b finds no free slot and waits inside the analyzer or with fs_ready_o low. From its
+// take until END is sent, SLOTS counts a and b and reads NUM_SLOTS. Then END b and END a, and
+// once SLOTS reads 0 the windows of a, b and m hold their last results.
+task automatic slots_try_busy(int unsigned a, int unsigned m, int unsigned b, int unsigned gap,
+                              int unsigned offset);
+  /* verilator no_inline_task */
+  string what = $sformatf("busy slots, memories %0d %0d %0d, gap %0d, offset %0d", a, m, b, gap,
+                          offset);
+  logic [31:0] state_word;
+  int zero_at;
+  string seen;
+  string busy_seen = "";
+  offer(OBR_REC_BEGIN, a, 0, '0);
+  offer(OBR_REC_BEGIN, m, 0, '0);
+  fail_three_rows(m);
+  offer(OBR_REC_END, m, 0, '0);
+  if (ref_model.slots.num() != NUM_SLOTS - 1 || ref_model.rows[m].state != OBR_STATE_UNREPAIRABLE)
+    error($sformatf("%s: model has %0d open slots and state %0d for memory %0d", what,
+                    ref_model.slots.num(), ref_model.rows[m].state, m));
+  slots_begun   = 1'b0;
+  slots_release = 1'b0;
+  wait_cycles(gap);
+  fork
+    begin
+      offer(OBR_REC_BEGIN, b, 0, '0);
+      slots_begin_at = last_take_cycle;
+      slots_begun = 1'b1;
+      wait (slots_release);
+      offer(OBR_REC_END, b, 0, '0);
+      offer(OBR_REC_END, a, 0, '0);
+    end
+    begin
+      logic [31:0] status;
+      wait (slots_begun);
+      wait_cycles(offset);
+      // Five reads span 15 cycles, beyond the 8 cycles a BEGIN may wait
+      for (int unsigned i = 0; i < 5; i++) begin
+        int at;
+        int unsigned expected = ref_model.slots.num();
+        host.read(16'(REG_STATUS), status);
+        at = int'(cycle - 1 - slots_begin_at);
+        busy_seen = {busy_seen, $sformatf(" %0d@+%0d", status[12:8], at)};
+        if (status[12:8] != expected)
+          error($sformatf({"%s: STATUS.SLOTS reads %0d at edge +%0d after BEGIN of memory %0d was ",
+                           "taken, %0d expected (memory %0d open, the BEGIN taken)"}, what,
+                          status[12:8], at, b, expected, a));
+      end
+      slots_release = 1'b1;
+      slots_poll_zero(b, what, state_word, zero_at, seen);
+    end
+  join
+  progress($sformatf("%s: SLOTS@edge:%s, then%s, window STATE %0d", what, busy_seen, seen,
+                     state_word));
+  slots_check_window(b, what, state_word, zero_at, seen, OBR_STATE_CLEAN);
+  for (int unsigned index = 0; index < 5; index++) begin
+    reg_check(REG_WINDOW + 32 * a + 4 * index, what);
+    reg_check(REG_WINDOW + 32 * m + 4 * index, what);
+  end
+  settle();
+  reg_check(REG_STATUS, what);
+endtask
+
+task automatic test_slots_ready();
+  /* verilator no_inline_task */
+  blank_fuse();
+  cold_boot();
+  clear_status();
+  if (GEOM[0].spare_rows > 2 || GEOM[0].spare_ios > 2 || GEOM[0].width < 9)
+    error("memory 0 does not fit three rows of three failing bits");
+
+  // A read samples one edge in three. Offsets 0 to 7 put a sample on every edge from 3 to 10
+  // after the BEGIN was taken, beyond the 8 cycles it may wait. The gap of the stimulus is one
+  // idle cycle; gaps 0 and 2 move the BEGIN against the END's table write.
+  for (int unsigned gap = 0; gap < 3; gap++) begin
+    for (int unsigned offset = 0; offset < 8; offset++) slots_try_same(0, gap, offset);
+  end
+  check_all("BEGIN after END of the same memory");
+  clear_status();
+
+  // A BEGIN of another memory that finds every slot busy and one closing
+  if (NUM_SLOTS == 2) begin
+    for (int unsigned gap = 0; gap < 3; gap++) begin
+      for (int unsigned offset = 0; offset < 4; offset++) slots_try_busy(4, 0, 1, gap, offset);
+    end
+    check_all("BEGIN of another memory behind a closing slot");
+  end else begin
+    progress("busy-slot variant skipped, it needs NUM_SLOTS 2");
+  end
+endtask
+
+// PGM_NOT_BLANK moves FUSE_NEXT past the word that is not blank
+task automatic test_pgm_not_blank();
+  /* verilator no_inline_task */
+  obr_record_t record = '0;
+  logic [31:0] status;
+  logic [31:0] data;
+  int unsigned w;
+  blank_fuse();
+  cold_boot();
+
+  // One spare row for memory 4 (two spare rows, no spare IO), loaded into the memory
+  offer(OBR_REC_BEGIN, 4, 0, '0);
+  offer(OBR_REC_FAIL, 4, 2 * 9, 144'h1);
+  offer(OBR_REC_END, 4, 0, '0);
+  chain_load();
+  if (!ref_model.rows[4].row[0].en || !ref_model.rows[4].row[0].in_mem ||
+      ref_model.rows[4].row[0].addr != 9 || ref_model.rows[4].row[1].en)
+    error("model: memory 4 did not get spare row 0 for row 9 in the memory");
+  check_all("spare row loaded");
+  clear_status();
+
+  // A cell of word w = FUSE_NEXT stuck at 1
+  w = ref_model.fuse_next;
+  host.read(16'(REG_STATUS), status);
+  if (int'(status[31:16]) != w) error($sformatf("FUSE_NEXT reads %0d, %0d expected", status[31:16], w));
+  stuck_bit(w, 3);
+  progress($sformatf("bit 3 of fuse word %0d reads 1", w));
+
+  // The first PROGRAM stops with PGM_NOT_BLANK and moves FUSE_NEXT to w + 1
+  program_fuses();
+  if (ref_model.fuse_next != w + 1 || ref_model.err_status != 32'(1) << ERR_PGM_NOT_BLANK ||
+      ref_model.counters[CNT_RECORDS] != 0)
+    error("model: PGM_NOT_BLANK with FUSE_NEXT w + 1 and no record expected");
+  host.read(16'(REG_ERR_STATUS), data);
+  if (data != 32'(1) << ERR_PGM_NOT_BLANK)
+    error($sformatf("first PROGRAM: ERR_STATUS reads %08h, PGM_NOT_BLANK alone expected", data));
+  host.read(16'(REG_STATUS), status);
+  if (int'(status[31:16]) != w + 1)
+    error($sformatf("first PROGRAM stopped with PGM_NOT_BLANK at word %0d: FUSE_NEXT reads %0d, %0d expected",
+                    w, status[31:16], w + 1));
+  check_all("PROGRAM stopped at a word that is not blank");
+  clear_status();
+
+  // The second PROGRAM commits the record at w + 1
+  program_fuses();
+  record.kind  = OBR_KIND_ROW;
+  record.mem   = 7'd4;
+  record.index = 1'b0;
+  record.addr  = 14'd9;
+  if (ref_model.fuse_next != w + 2 || ref_model.counters[CNT_RECORDS] != 1 ||
+      ref_model.fuse[w+1] != encode(record) || !ref_model.rows[4].row[0].fused)
+    error("model: the record at w + 1 expected");
+  host.read(16'(REG_ERR_STATUS), data);
+  if (data[ERR_PGM_NOT_BLANK])
+    error($sformatf("second PROGRAM stopped with PGM_NOT_BLANK again, ERR_STATUS %08h", data));
+  host.read(16'(REG_RECORDS), data);
+  if (data != 1) error($sformatf("second PROGRAM: RECORDS reads %0d, 1 expected", data));
+  host.read(16'(REG_STATUS), status);
+  if (int'(status[31:16]) != w + 2)
+    error($sformatf("second PROGRAM: FUSE_NEXT reads %0d, %0d expected", status[31:16], w + 2));
+  if (u_fuse.peek(w + 1) != encode(record))
+    error($sformatf("second PROGRAM: fuse word %0d is %08h, %08h expected", w + 1,
+                    u_fuse.peek(w + 1), encode(record)));
+  begin
+    obm_apb_result_t result;
+    host.expect_waits = -1;
+    host.xfer(1'b0, 16'(REG_WINDOW + 32 * 4 + 4), '0, 4'h0, 3'b001, result);
+    host.expect_waits = 1;
+    if (!result.rdata[29] || result.rdata[13:0] != 9)
+      error($sformatf("second PROGRAM: ROW0 of memory 4 reads %08h, row 9 FUSED expected", result.rdata));
+  end
+  check_all("PROGRAM after the word that is not blank");
+
+  // A cold boot skips the word that is not blank and takes the record
+  block_reset(1'b1);
+  if (ref_model.fuse_next != w + 2) error("model: FUSE_NEXT w + 2 after the cold boot expected");
+  check_all("cold boot after the word that is not blank");
+endtask
+
 // Test dispatch
 task automatic run_test(string name);
   /* verilator no_inline_task */
@@ -1212,6 +1479,8 @@ task automatic run_test(string name);
     "stalls": test_stalls();
     "remap": test_remap();
     "timing": test_timing();
+    "slots_ready": test_slots_ready();
+    "pgm_not_blank": test_pgm_not_blank();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -39,6 +39,8 @@ $(eval $(call obm_repair_run,loader,+watchdog=400000))
 $(eval $(call obm_repair_run,stalls,+watchdog=200000))
 $(eval $(call obm_repair_run,remap,+watchdog=200000))
 $(eval $(call obm_repair_run,timing,+watchdog=600000))
+$(eval $(call obm_repair_run,slots_ready,+watchdog=200000))
+$(eval $(call obm_repair_run,pgm_not_blank,+watchdog=400000))
 
 # Boot with every shift of a pass held to CHAIN_DIV cycles
 $(eval $(call obm_run,repair_rate,$(BUILD)/repair_boot/Vobm_repair_tb,$(REPAIR_RUN) +test=boot +shift_rate +watchdog=200000))
