@@ -644,8 +644,8 @@ module obm_repair_analyzer
   end
 
   // Count a BEGIN in lookup that will open a slot as well, so that SLOTS does not read 0 between
-  // an END's table write and the slot of a BEGIN that waited for it. Such a BEGIN only waits
-  // when every slot is taken, so the count stops at NUM_SLOTS.
+  // an END's table write and the slot of a BEGIN that waited for it. With every slot taken such
+  // a BEGIN waits for one of them, so the count stops at NUM_SLOTS.
   assign lk_begin_live = lk_valid_q && (lk_q.kind == OBR_REC_BEGIN) && (lk_pass || lk_wait);
 
   always_comb begin

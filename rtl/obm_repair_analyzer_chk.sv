@@ -71,6 +71,8 @@ module obm_repair_analyzer_chk
   logic [NUM_SUBS-1:0] sub_in_order;
   logic                closing_read;
   logic [         3:0] wait_q;
+  logic [         4:0] slots_before_q;
+  logic                freed_q;
 
   // Count slots and look for two on one memory
   always_comb begin
@@ -107,6 +109,17 @@ module obm_repair_analyzer_chk
       wait_q <= '0;
     end else if (wait_q != '1) begin
       wait_q <= wait_q + 4'd1;
+    end
+  end
+
+  // Keep the count and the frees of the cycle before
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slots_before_q <= '0;
+      freed_q        <= 1'b0;
+    end else begin
+      slots_before_q <= slots_open;
+      freed_q        <= write_done || clear_done;
     end
   end
 
@@ -165,8 +178,19 @@ module obm_repair_analyzer_chk
   a_slots_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_open) <= NUM_SLOTS);
 
+  a_slots_after_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lk_valid_q && lk_wait |=> slots_open != '0);
+
+  // Count down only after a table write or a clear, so that a read then sees the result
+  a_slots_fall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_open < slots_before_q |-> freed_q);
+
   a_busy_with_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (used != '0) |-> ana_busy);
+
+  a_busy_with_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slots_open != '0) |-> ana_busy);
 
   a_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -215,6 +239,11 @@ module obm_repair_analyzer_chk
 
   c_begin_waits_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lk_valid_q && lk_wait && !(|closing_hit));
+
+  c_begin_holds_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    lk_valid_q && lk_wait && write_done && (used == 5'd1) ##1
+    lk_valid_q && lk_begin && (used == '0) && (slots_open == 5'd1));
 
   c_port_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tbl_req && !tbl_gnt);

@@ -18,6 +18,7 @@ module obm_repair_loader_chk
     input logic              [FAW-1:0] fuse_word,
     input obr_record_t                 fuse_record,
     input logic                        fuse_done,
+    input logic              [  FAW:0] fuse_next,
     input logic                        chain_req,
     input obr_chain_op_e               chain_op,
     input logic                        chain_bit_in,
@@ -38,7 +39,9 @@ module obm_repair_loader_chk
     input logic                        tb_free
 );
 
-  logic boot_chain_err_q;
+  logic         boot_chain_err_q;
+  logic         next_check_q;
+  logic [FAW:0] next_expect_q;
 
   // Note a chain error of the boot
   always_ff @(posedge clk_i) begin
@@ -46,6 +49,20 @@ module obm_repair_loader_chk
       boot_chain_err_q <= 1'b0;
     end else if (lstate == OBR_LSTATE_BOOT && (err_chain_pass1 || err_chain_pass2)) begin
       boot_chain_err_q <= 1'b1;
+    end
+  end
+
+  // Expect FUSE_NEXT to stay outside the boot, or to move past the word of a program step that ends
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_check_q <= 1'b0;
+    end else begin
+      next_check_q <= (lstate != OBR_LSTATE_BOOT);
+    end
+    if (fuse_done && fuse_op == OBR_FUSE_PROGRAM) begin
+      next_expect_q <= (FAW + 1)'(fuse_word) + 1'b1;
+    end else begin
+      next_expect_q <= fuse_next;
     end
   end
 
@@ -75,6 +92,12 @@ module obm_repair_loader_chk
       {chain_op, chain_bit_in}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_load |-> tb_free);
+
+  // Program at FUSE_NEXT, which moves on at the end of every program step and nowhere else
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fuse_req && fuse_op == OBR_FUSE_PROGRAM |-> fuse_next == (FAW + 1)'(fuse_word));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_check_q |-> fuse_next == next_expect_q);
 
   // Commands are refused only one way at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -112,6 +135,7 @@ bind obm_repair_loader obm_repair_loader_chk #(
     .fuse_word        (fuse.word),
     .fuse_record      (fuse.record),
     .fuse_done        (fuse.done),
+    .fuse_next        (fuse_next_q),
     .chain_req        (chain.req),
     .chain_op         (chain.op),
     .chain_bit_in     (chain.bit_in),
