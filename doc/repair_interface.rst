@@ -291,6 +291,10 @@ no spare enabled                                     CLEAN
 Each END adds 1 to ANALYSES, and an unrepairable one adds 1 to UNREPAIRABLE
 and sets IRQ_STATUS.UNREPAIRABLE. The slot is then free. Once STATUS.SLOTS has
 counted the END's slot down, a table-window read returns the END's result.
+SLOTS also counts every BEGIN that will open a slot, from the cycle after it
+is taken until its slot opens, so it does not read 0 while a BEGIN waits for an
+END. A BEGIN that is dropped with STREAM_BEGIN_OPEN or STREAM_BEGIN_FULL can be
+counted until it is dropped.
 
 END frees its slot as soon as it is looked up, into a closing state. A BEGIN
 for that memory, or a BEGIN that finds no free slot while a slot is closing,
@@ -579,9 +583,8 @@ Offset  Register        Bits    Access  Reset        Field
 0x010   STATUS          2:0     RO      0            STATE: 0 BOOT, 1 IDLE, 2 CHAIN_LOAD, 3 PROGRAM
 \                       3       RO      0            READY, as ``repair_ready_o``
 \                       4       RO      0            UNLOCKED
-\                       12:8    RO      0            SLOTS, open and closing slots, and a BEGIN
-                                                     taken that waits for its slot, at most
-                                                     NUM_SLOTS
+\                       12:8    RO      0            SLOTS, open and closing slots, and BEGINs
+                                                     taken that wait for a slot, at most NUM_SLOTS
 \                       31:16   RO      0            FUSE_NEXT, valid after the boot
 0x014   CMD             0       WO      0            CHAIN_LOAD
 \                       1       WO      0            PROGRAM

@@ -201,6 +201,8 @@ module obm_repair_analyzer
   logic                                                             evt_analysis_q;
   logic                                                             evt_unrepairable_q;
   logic                                                             lk_begin_live;
+  logic                                                             sk_begin_live;
+  logic          [                   4:0]                           slots_total;
   logic          [                   4:0]                           slots_used;
 
   // Accept records into the lookup stage, or into the skid register while lookup stalls.
@@ -643,19 +645,18 @@ module obm_repair_analyzer
     end
   end
 
-  // Count a BEGIN in lookup that will open a slot as well, so that SLOTS does not read 0 between
-  // an END's table write and the slot of a BEGIN that waited for it. With every slot taken such
-  // a BEGIN waits for one of them, so the count stops at NUM_SLOTS.
+  // Count the BEGINs in lookup and in the skid register as well, so that SLOTS does not read 0
+  // between an END's table write and the slot of a BEGIN taken after it. A BEGIN that finds
+  // every slot taken waits for one of them or is dropped, so the count stops at NUM_SLOTS.
   assign lk_begin_live = lk_valid_q && (lk_q.kind == OBR_REC_BEGIN) && (lk_pass || lk_wait);
+  assign sk_begin_live = sk_valid_q && (sk_q.kind == OBR_REC_BEGIN) && (32'(sk_q.mem) < NUM_MEMS);
 
   always_comb begin
-    slots_used = '0;
+    slots_total = 5'(lk_begin_live) + 5'(sk_begin_live);
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      slots_used = slots_used + 5'(slot_state_q[s] != SLOT_FREE);
+      slots_total = slots_total + 5'(slot_state_q[s] != SLOT_FREE);
     end
-    if (lk_begin_live && (32'(slots_used) < NUM_SLOTS)) begin
-      slots_used = slots_used + 5'd1;
-    end
+    slots_used = (32'(slots_total) > NUM_SLOTS) ? 5'(NUM_SLOTS) : slots_total;
   end
 
   assign ctl.err_ana = err_q;

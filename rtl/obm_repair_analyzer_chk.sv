@@ -37,6 +37,7 @@ module obm_repair_analyzer_chk
     input logic                                lk_wait,
     input logic                                lk_pass,
     input logic                                lk_begin,
+    input logic                                sk_begin,
     input logic [ NUM_SLOTS-1:0]               closing_hit,
     input logic                                init_q,
     input logic [    SLOT_W-1:0]               init_slot_q,
@@ -65,6 +66,7 @@ module obm_repair_analyzer_chk
   } sub_t;
 
   logic [         4:0] used;
+  logic [         4:0] waiting;
   logic [         4:0] claimed;
   logic                memory_unique;
   logic [NUM_SUBS-1:0] sub_covers;
@@ -89,9 +91,9 @@ module obm_repair_analyzer_chk
     end
   end
 
-  // Add a BEGIN in lookup that will open a slot, up to the slot count
-  assign claimed = used + 5'(lk_valid_q && lk_begin && (lk_pass || lk_wait) &&
-      (32'(used) < NUM_SLOTS));
+  // Add the BEGINs in lookup and skid that may open a slot, up to the slot count
+  assign waiting = 5'(lk_valid_q && lk_begin && (lk_pass || lk_wait)) + 5'(sk_valid_q && sk_begin);
+  assign claimed = (32'(used + waiting) > NUM_SLOTS) ? 5'(NUM_SLOTS) : used + waiting;
 
   // Look for a read of a memory whose END has not written its row
   always_comb begin
@@ -182,9 +184,11 @@ module obm_repair_analyzer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lk_valid_q && lk_wait |=> slots_open != '0);
 
-  // Count down only after a table write or a clear, so that a read then sees the result
+  // Count down only after a table write or a clear, so that a read then sees the result, or
+  // when a BEGIN from the skid register is dropped in lookup
   a_slots_fall :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_open < slots_before_q |-> freed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slots_open < slots_before_q |-> freed_q || (lk_valid_q && lk_begin && !lk_pass && !lk_wait));
 
   a_busy_with_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (used != '0) |-> ana_busy);
@@ -298,6 +302,7 @@ bind obm_repair_analyzer obm_repair_analyzer_chk #(
     .lk_wait      (lk_wait),
     .lk_pass      (lk_pass),
     .lk_begin     (lk_q.kind == OBR_REC_BEGIN),
+    .sk_begin     ((sk_q.kind == OBR_REC_BEGIN) && (32'(sk_q.mem) < NUM_MEMS)),
     .closing_hit  (closing_hit),
     .init_q       (init_q),
     .init_slot_q  (init_slot_q),
