@@ -23,6 +23,10 @@ int unsigned records_taken = 0;
 int unsigned window_first = 0;
 bit trace_port = 1'b0;
 int unsigned analyzer_first = 0;
+int unsigned slot_checks = 0;
+int unsigned slot_checks_closing = 0;
+int unsigned begins_after_end = 0;
+int unsigned begins_while_full = 0;
 
 initial begin
   trace_port = $test$plusargs("trace_port");
@@ -52,6 +56,35 @@ function automatic void check_write(int mem, obr_row_t row);
          ));
   end
   if (expect_write.tag >= 0) exact_written(expect_write.tag, row, expect_write.row);
+endfunction
+
+// Look for an END of the memory that is still to write its row. The oldest END is skipped
+// when its write is granted in this cycle.
+function automatic bit write_owed(int mem, bit write_now);
+  foreach (ref_model.writes[i]) begin
+    if (!(write_now && i == 0) && ref_model.writes[i].mem == mem) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Report a slot count below the open and closing slots of records taken earlier
+function automatic void slot_count_error(int open_count, int closing_count, bit write_now);
+  int oldest = write_now ? 1 : 0;
+  if (ctl.slots_open == 0 && closing_count > 0)
+    fail($sformatf(
+         "slots_open 0 while %0d END records taken earlier have not written, the first of memory %0d",
+         closing_count,
+         ref_model.writes[oldest].mem
+         ));
+  else if (ctl.slots_open == 0)
+    fail($sformatf("slots_open 0 while %0d BEGIN records taken earlier hold slots", open_count));
+  else
+    fail($sformatf(
+         "slots_open %0d below the %0d open and %0d closing slots of the model",
+         ctl.slots_open,
+         open_count,
+         closing_count
+         ));
 endfunction
 
 // Check read data one cycle after the grant
@@ -95,6 +128,9 @@ always @(posedge clk) begin
     ldr_read_mem = -1;
   end else begin
     int grants;
+    bit write_now;
+    int open_count;
+    int closing_count;
     in_reset = 1'b0;
 
     // Read data of last cycle's grants
@@ -107,6 +143,24 @@ always @(posedge clk) begin
     ana_read_mem = -1;
     win_read_mem = -1;
     ldr_read_mem = -1;
+
+    // Check the slot count before this cycle's records reach the model
+    write_now = ana_port.req && ana_port.gnt && ana_port.we;
+    open_count = ref_model.open_slots.num();
+    closing_count = ref_model.writes.size() - int'(write_now);
+    if (closing_count < 0) closing_count = 0;
+    slot_checks++;
+    if (closing_count > 0) slot_checks_closing++;
+    if (int'(ctl.slots_open) < open_count + closing_count && int'(ctl.slots_open) < int'(NUM_SLOTS))
+      slot_count_error(open_count, closing_count, write_now);
+
+    // Count the BEGIN records that may wait for a closing slot after they are taken
+    if (fs_valid && fs_ready && fs_kind == OBR_REC_BEGIN
+        && ref_model.judge(int'(fs_kind), int'(fs_mem), 0, '0) == '0) begin
+      if (write_owed(int'(fs_mem), write_now)) begins_after_end++;
+      else if (closing_count > 0 && open_count + closing_count >= int'(NUM_SLOTS))
+        begins_while_full++;
+    end
 
     // Stream
     if (fs_valid && fs_ready) begin
@@ -121,7 +175,7 @@ always @(posedge clk) begin
     // Table port: one grant a cycle, in the order of the specification
     if (trace_port && (ana_port.req || win_port.req || fs_valid))
       $display(
-          "trace: %0d rec %0d/%0d %0d %0d ana %0d/%0d %0d %0d win %0d/%0d %0d clr %0d hold %0d",
+          "trace: %0d rec %0d/%0d %0d %0d ana %0d/%0d %0d %0d win %0d/%0d %0d clr %0d hold %0d slot %0d",
           cycle,
           fs_valid,
           fs_ready,
@@ -135,7 +189,8 @@ always @(posedge clk) begin
           win_port.gnt,
           win_port.addr,
           ctl.cmd_clear,
-          ctl.hold
+          ctl.hold,
+          ctl.slots_open
       );
     grants = int'(ana_port.gnt) + int'(win_port.gnt) + int'(ldr_port.gnt);
     if (ana_port.gnt && !ana_port.req) fail("analyzer grant without a request");

@@ -153,6 +153,99 @@ task automatic stream_end_begin();
   settle("END then BEGIN, another memory");
 endtask
 
+// Send END, BEGIN and END of one memory back to back, with a window read of the memory queued
+// offset cycles after the END is presented, none when offset is negative
+task automatic end_begin_end(int mem, int fails, int offset);
+  int row_words = GEOM[mem].row_mux;
+  send(OBR_REC_BEGIN, mem);
+  send(OBR_REC_FAIL, mem, 3 * row_words, full_word(mem));
+  send(OBR_REC_FAIL, mem, 7 * row_words, one_bit(1));
+  fork
+    begin
+      send(OBR_REC_END, mem);
+      send(OBR_REC_BEGIN, mem);
+      for (int i = 0; i < fails; i++) send(OBR_REC_FAIL, mem, (9 + i) * row_words, one_bit(i));
+      send(OBR_REC_END, mem);
+    end
+    if (offset >= 0) begin
+      idle(offset);
+      win_queue.push_back(mem);
+    end
+  join
+  settle("END, BEGIN and END of one memory");
+endtask
+
+// Fill every slot, then send END of one and BEGIN of another memory back to back, the window
+// read queued as above
+task automatic end_begin_other(int fails, int offset);
+  for (int k = 0; k < int'(NUM_SLOTS); k++) begin
+    int mem = k == 0 ? MEM_A : other_mem(k);
+    send(OBR_REC_BEGIN, mem);
+    send(OBR_REC_FAIL, mem, 2 * GEOM[mem].row_mux, one_bit(0));
+  end
+  fork
+    begin
+      send(OBR_REC_END, MEM_A);
+      send(OBR_REC_BEGIN, MEM_B);
+      for (int i = 0; i < fails; i++) send(OBR_REC_FAIL, MEM_B, 4 + i, one_bit(i));
+      send(OBR_REC_END, MEM_B);
+    end
+    if (offset >= 0) begin
+      idle(offset);
+      win_queue.push_back(MEM_A);
+    end
+  join
+  for (int k = 1; k < int'(NUM_SLOTS); k++) send(OBR_REC_END, other_mem(k));
+  settle("END and BEGIN with every slot busy");
+endtask
+
+// Send END of one memory, then BEGIN of two others, the second one near the END's table write
+task automatic end_begin_two(int gap, int second_gap);
+  int first = MEM_B;
+  int second = other_mem(1);
+  send(OBR_REC_BEGIN, MEM_A);
+  send(OBR_REC_FAIL, MEM_A, 6 * GEOM[MEM_A].row_mux, full_word(MEM_A));
+  send(OBR_REC_END, MEM_A);
+  idle(gap);
+  send(OBR_REC_BEGIN, first);
+  send(OBR_REC_FAIL, first, 1, one_bit(0));
+  idle(second_gap);
+  send(OBR_REC_BEGIN, second);
+  send(OBR_REC_FAIL, second, 2, one_bit(1));
+  send(OBR_REC_END, first);
+  send(OBR_REC_END, second);
+  send(OBR_REC_BAD, 0);
+  settle("END, then BEGIN of two other memories");
+endtask
+
+// Slot count while a BEGIN waits for a closing slot, with and without a window read
+task automatic stream_slot_count();
+  int unsigned after_end = begins_after_end;
+  int unsigned while_full = begins_while_full;
+
+  // END, BEGIN and END of one memory
+  for (int offset = -1; offset < 4; offset++) begin
+    for (int fails = 0; fails < 2; fails++) end_begin_end(MEM_A, fails, offset);
+  end
+  $display("stream: END, BEGIN and END of one memory: %0d BEGIN records taken before the write",
+           begins_after_end - after_end);
+
+  // Every slot busy, one closing, and a BEGIN of another memory
+  for (int offset = -1; offset < 4; offset++) begin
+    for (int fails = 0; fails < 2; fails++) end_begin_other(fails, offset);
+  end
+  $display("stream: BEGIN with every slot busy and one closing: %0d taken before the write",
+           begins_while_full - while_full);
+
+  // Two BEGIN records around the table write of an END
+  for (int gap = 0; gap < 5; gap++) begin
+    for (int second_gap = 0; second_gap < 2; second_gap++) end_begin_two(gap, second_gap);
+  end
+  $display("stream: END, then BEGIN of two other memories at gaps of 0 to 4 cycles");
+  $display("stream: slot count checked in %0d cycles, %0d of them with a slot closing",
+           slot_checks, slot_checks_closing);
+endtask
+
 // BEGIN and END meeting a window read in every relative cycle
 // BEGIN, END, END then BEGIN at gaps of 0 to 5 cycles and BEGIN then END of two memories,
 // each meeting a window read in every relative cycle
@@ -511,6 +604,8 @@ task automatic run_stream();
   stream_throughput();
   $display("stream: END then BEGIN");
   stream_end_begin();
+  $display("stream: slot count");
+  stream_slot_count();
   $display("stream: window reads");
   stream_window();
   $display("stream: stream errors");
