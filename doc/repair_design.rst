@@ -123,6 +123,14 @@ slot, or that finds no free slot while a slot is closing, waits in the lookup
 stage while the skid fills and ``fs_ready_o`` falls. The END's write frees the
 slot, so the BEGIN's read always comes after it.
 
+The slot count that software reads as STATUS.SLOTS adds to the slots in use a
+BEGIN in the lookup stage that passes or waits, and a BEGIN in the skid
+register whose memory number is in range, capped at NUM_SLOTS. Without them
+the count would read 0 in the cycle after an END's write frees the slot that a
+waiting BEGIN of the same memory then takes, and a window read in that cycle
+would return the older row. A BEGIN from the skid register that lookup drops
+with a stream error leaves the count without a write.
+
 CLEAR lowers ``fs_ready_o`` while a record is in any stage, in the skid
 register or at ``init_q``, or is taken in the strobe cycle. ``clear_q`` keeps
 the request. When the pipeline is empty, every slot is freed. Closing slots
@@ -395,8 +403,9 @@ Checkers
 Checker                  Asserts
 =======================  ================================================================
 obm_repair_analyzer_chk  record held until taken, ready low in hold and reset, one slot
-                         per memory, SLOTS and busy consistent, load and step apart, all
-                         free after CLEAR, one stream error, port request held, every live
+                         per memory, SLOTS and busy consistent, SLOTS falling only after a
+                         write, a clear or a drop, load and step apart, all free after
+                         CLEAR, one stream error, port request held, every live
                          sub-analyzer covering its record, position at most 4
 obm_repair_table_chk     one grant per cycle and only to a requester, the priority order,
                          window waits one cycle at most, ``rvalid`` one cycle after a read
@@ -406,7 +415,8 @@ obm_fuse_ctrl_chk        no read with the supply on, strobe widths and gap as ta
                          with it low, done one cycle, operation held, result kinds
 obm_repair_loader_chk    one operation at a time, BOOT only after reset, hold while not
                          idle, ready sticky and low in boot, requests held until taken,
-                         one command refusal at a time
+                         programming at FUSE_NEXT, which moves only past the word of a
+                         program step that ends, one command refusal at a time
 obm_repair_chain_chk     one strobe at a time and CHAIN_DIV apart, a waiting shift exactly
                          CHAIN_DIV after the one before, ``chain_so_o`` set two cycles
                          ahead of its edge (one at CHAIN_DIV 1), one ack per strobe
