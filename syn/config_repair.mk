@@ -57,8 +57,7 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
 # Hold repair margin (ps). The register-to-macro write data and address paths of the table
-# start with a few ps of hold slack, and detailed routing took 35 ps more from them than
-# global routing had estimated at a 25 ps margin. At 60 ps the clock-tree step reached the
-# resizer's buffer limit with 5,443 hold buffers, and at 40 ps the routed layout still misses
-# hold on the same pins by 7.24 ps.
+# start with a few ps of hold slack, and detailed routing can take 35 ps more from them than
+# global routing estimated. At 60 ps the clock-tree step reached the resizer's buffer limit
+# with 5,443 hold buffers.
 export HOLD_SLACK_MARGIN = 40

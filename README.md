@@ -26,10 +26,15 @@ signature at every checkpoint and hands the core back after a reset. Its
 patterns are pseudo-random from a seed, or deterministic top-up patterns that
 arrive compressed on a 32-bit stream. It too is usable alone.
 
-This revision is release 1.3, which adds the logic BIST block. The
-transparent BIST and repair blocks are unchanged from release 1.2 in their
-RTL, and the repair block's layout still misses its hold target at the fast
-corner by 7.24 ps (see the known issues).
+This revision is release 1.3.1. It mends two defects of the repair block:
+STATUS.SLOTS could read 0 while a BEGIN waited for an END's table write, so a
+table-window read then returned the result of the END before, and a PROGRAM
+that met a fuse word that is not blank left FUSE_NEXT on that word, so every
+later PROGRAM stopped there too. The repair constraints now leave out the
+chain multicycle paths at CHAIN_DIV 1. The repair block's layout on the mended
+RTL meets every sign-off figure, the hold target at the fast corner among them,
+which the layout of release 1.3 missed by 7.24 ps. The transparent BIST and
+logic BIST blocks are unchanged from release 1.3 in their RTL.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -307,7 +312,7 @@ the sequencer at depths 64, 100 and 4,096 and without the extension.
 | wrapper invariants at 8 words of 4 bits | proved | proved by k-induction and PDR | `make formal` |
 | one-line RTL mutants of dv/mutants/mutants.tsv | 30, at most two waived | 27 caught, 2 proved equivalent with Yosys (M16, M18), 1 waived (M10), 0 survived | `make mutants` |
 | RTL line and branch coverage over the tests, the test plan's cover points and the checkers' cover points | 90 %, every cover point hit | 99.8 % lines (1,043 of 1,045), 99.7 % branches (384 of 385), 41 of 41 cover points, 9 of 9 checker cover points | `make coverage` |
-| `make ci` wall time on a clean clone, three blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | missed on 2 cores: after 90 minutes with `taskset -c 0,1` and an empty HOME the run had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs; the 8-core run was not measured on this revision (see known issues) | `.ci/run` (`make -j$(nproc) -k ci`) |
+| `make ci` wall time on a clean clone, three blocks | within 30 minutes on 8 cores, within 90 minutes on 2 cores | missed on 2 cores: after 90 minutes with `taskset -c 0,1` and an empty HOME the run had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs (release 1.3, see known issues); on 8 cores the landing run of release 1.3 took 20 min 15 s, and this revision's run passed in 61 min 26 s while a layout and a gate-level run shared its cores, which gives no figure for the limit | `.ci/run` (`make -j$(nproc) -k ci`) |
 | worst setup slack, 128 arrays, slow corner, before placement | 0 ps or more at 2.604 ns | +410.6 ps in to register (a mission address to the write data of a 2048x39 fakeram7 macro), +1,326.3 ps register to register, +739.7 ps register to output | `make synth` |
 | worst hold slack, 128 arrays, fast corner, before placement | 0 ps or more | -1.5 ps register to macro write data (see known issues), +85.6 ps in to register, +25.2 ps register to output | `make synth` |
 | cells, flops and macros, 128 arrays | reported | 731,190 cells, 123,471 flops, 669 fakeram7 macros | `make synth` |
@@ -334,16 +339,19 @@ fixed seeds:
 | chain shifts within a pass | one every CHAIN_DIV cycles, later only as the specification allows | 1 cycle apart at CHAIN_DIV 1, 2 apart at CHAIN_DIV 2, 4 apart at CHAIN_DIV 4 with 16 late shifts per boot of one cycle each, all next to a one-bit segment | `make test-repair_div1`, `make test-repair_rate`, `make test-repair_image_rate` |
 | boot, 128 memories of mixed geometry from a fuse image with clean, corrected, uncorrectable, uncommitted, invalid and blank words | fewer than 56,000 cycles | 25,821 cycles | `make test-repair_image` |
 | end to end, 8 memories: inject faults, analyze, chain load, retest, program, block reset, retest, cold boot, retest | zero fails on every repairable memory | fails per memory before repair 16, 713, 2,314, 6, 15, 0, 7, 22. Two memories whose first spare was faulty are mended by a second analysis and load, and from then on only the memory reported UNREPAIRABLE fails (15), after the program (12 fuse records), the block reset and the cold boot alike | `make test-repair_e2e_flow` |
+| window read once STATUS.SLOTS reads 0 after END m, BEGIN m and END m back to back, 6 memories, 2 slots, idle gaps 0 to 2, reads from 0 to 7 cycles after the BEGIN | the last END's result on every try, SLOTS at most NUM_SLOTS | CLEAN on all 24 tries, and SLOTS reads 2 (NUM_SLOTS) while a BEGIN waits behind an open and a closing slot | `make test-repair_slots_ready` |
+| same under traffic, 8 slots, 160 rounds of analyses with retests right after their END, polling started at varying offsets | every window word the last END's result | 487 retests (354 BEGINs within three cycles of their END), 0 stale words | `make test-repair_e2e_slots` |
+| PROGRAM that meets a fuse word that is not blank, then PROGRAM again | PGM_NOT_BLANK with FUSE_NEXT one past the word, then the record committed there | as specified, and a cold boot skips the word | `make test-repair_pgm_not_blank` |
 | SEC-DED decoder over every data word | every single-bit error corrected, every double-bit error flagged | proved, abc pdr and k-induction | `make formal` |
 | segment outputs | change only after an update or a reset | proved at five geometries, k-induction and abc pdr | `make formal` |
 | one-line RTL mutants of the repair units (M32 to M46 of dv/mutants/mutants.tsv) | about 15, at most one waived | 15: 14 caught, 1 proved equivalent with Yosys (M39), none waived | `make mutants` |
-| RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.7 % lines (1,204 of 1,271), 94.0 % branches (407 of 433), 35 of 35 cover points, 30 of 30 checker cover points | `make coverage` |
-| worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +178.9 ps in to register (`psel_i` through the table arbitration to an analyzer register), +1,318.7 ps register to register, +853.8 ps register to output | `make synth-repair` |
-| worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.6 ps in to register, +25.2 ps register to output | `make synth-repair` |
-| cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 46,800 cells, 5,184 flops, 6 fakeram7_64x25 macros; analyzer 37,695 cells and 3,918 flops (see known issues), loader 4,639 and 674, register file 2,410 and 356, fuse controller 1,480 and 219, table 524 and 5, chain 52 and 12 | `make synth-repair` |
-| routed repair block, 128 memories, 2 slots, 256 fuse words | every net routed, no router DRC violation | 0 of 30,402 nets unrouted, 0 DRC and 0 antenna violations, 31,591 standard cells and 6 macros on 4,198 um^2 (38 % utilization) | `make pnr-repair` |
-| worst setup slack, routed repair block, slow corner | 0 ps or more at 2.604 ns | +198.4 ps in to register, +1,308.2 ps register to register, +645.7 ps register to output, +263.6 ps in to out, TNS 0 | `make pnr-repair` |
-| worst hold slack, routed repair block, fast corner | 0 ps or more | missed: -7.24 ps register to macro write data of the table RAM (TNS -24.3 ps, see known issues), +113.0 ps in to register, +134.7 ps register to output, +199.1 ps in to out | `make pnr-repair` |
+| RTL line and branch coverage of the repair block, its test-plan and checker cover points | 90 %, every cover point hit | 94.7 % lines (1,206 of 1,273), 94.0 % branches (409 of 435), 35 of 35 cover points, 31 of 31 checker cover points | `make coverage` |
+| worst setup slack, repair block at 128 memories, 8 slots, 256 fuse words, slow corner, before placement | 0 ps or more at 2.604 ns | +261.4 ps in to register (`psel_i` through the table arbitration to an analyzer register), +1,210.6 ps register to register, +853.8 ps register to output | `make synth-repair` |
+| worst hold slack, same, fast corner, before placement | 0 ps or more | +3.6 ps register to macro write data, +118.2 ps in to register, +25.2 ps register to output | `make synth-repair` |
+| cells, flops and macros of the repair block, same configuration | reported, analyzer about 2,500 flops | 45,763 cells, 5,184 flops, 6 fakeram7_64x25 macros; analyzer 36,724 cells and 3,918 flops (see known issues), loader 4,522 and 674, register file 2,461 and 356, fuse controller 1,480 and 219, table 524 and 5, chain 52 and 12 | `make synth-repair` |
+| routed repair block, 128 memories, 2 slots, 256 fuse words | every net routed, no router DRC violation | 0 of 30,190 nets unrouted, 0 DRC and 0 antenna violations, 31,413 standard cells and 6 macros on 4,188 um^2 (38 % utilization) | `make pnr-repair` |
+| worst setup slack, routed repair block, slow corner | 0 ps or more at 2.604 ns | +263.2 ps in to register, +1,230.4 ps register to register, +648.1 ps register to output, +290.0 ps in to out, TNS 0 | `make pnr-repair` |
+| worst hold slack, routed repair block, fast corner | 0 ps or more | +20.9 ps register to macro write data of the table RAM, +111.9 ps in to register, +133.3 ps register to output, +187.9 ps in to out, TNS 0 | `make pnr-repair` |
 | gate-level reset from X in Icarus, repair layout build | every control output known after release, `repair_ready_o` low until the boot ends, APB read in the first cycle | pass on the synthesized and the routed netlist, 391,100 checks each | `make gl-reset-repair` |
 | gate-level top-level test, repair layout build (cold boot from a fuse image, analysis of 12 memories, chain loads, retests, program, cold boot, retest) | pass, checked against the reference model | pass on the RTL, the synthesized netlist and the routed netlist, 26,987 checks each | `make gl-test-repair` |
 
@@ -395,7 +403,7 @@ fixed seeds.
 
 ## Known issues
 
-- `make ci` misses its 90-minute limit on 2 cores. A run of this tree on a clean clone with `taskset -c 0,1` and an empty HOME, while the logic BIST layout ran on the other six cores, had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs after 90 minutes, and was not followed to its end. Meeting the limit needs shorter runs in `make test`, with the full runs in `make regress`, which this revision does not do. The 8-core run was not measured on this revision, because the machine was taken by the logic BIST layout while the 2-core run was on its other two cores. A profile of every recipe at 4 jobs, on a tree without the logic BIST probe tests and the 96-bit build, took 8,513 CPU s against 14,121 s before the build changes described under Build and test, and put the longest chain (the 128-array build and its fairness run) at about 12 minutes, so an 8-core run should take about 20 minutes. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
+- `make ci` misses its 90-minute limit on 2 cores. A run of the release 1.3 tree on a clean clone with `taskset -c 0,1` and an empty HOME, while the logic BIST layout ran on the other six cores, had finished the 21 proofs and 57 of the 61 mutants but started only 132 of its 158 test runs after 90 minutes, and was not followed to its end. Meeting the limit needs shorter runs in `make test`, with the full runs in `make regress`, which this revision does not do. The 2-core run was not repeated on release 1.3.1, which adds three repair test runs of a few seconds each and no build. A profile of every recipe at 4 jobs, on a tree without the logic BIST probe tests and the 96-bit build, took 8,513 CPU s against 14,121 s before the build changes described under Build and test, and put the longest chain (the 128-array build and its fairness run) at about 12 minutes, so an 8-core run should take about 20 minutes. The two 2,000,000-cycle fairness runs at 128 arrays run in `make regress` and were not rerun on this revision. Verilator's multithreading was tried on the 128-array build in release 1.1 and ran a 40,000-cycle window in 576 s against 25 s on one thread, so it is not used.
 
 Logic BIST block:
 
@@ -408,6 +416,7 @@ Logic BIST block:
 - The core model evaluates each capture with its own code, but it takes the gate list, the fault list and the mask rule's chain set from the reference model's netlist class, so an error in the netlist's generator or in the mask rule would affect both alike. The core model holds its flops in mission cycles instead of running a mission function.
 - The stream rate rule holds only for loads of at least M + 4 - G shifts (G the gap) and for records no longer than a pattern, which the specification states. At 512 chains a SHIFT_LEN of 16 or less makes steps wait. The reference model has no behaviour for a chain longer than SHIFT_LEN, which the specification leaves to the user.
 - `pd_ready_o`, `pslverr_o` and the four core-side control outputs pass through one gate after their registers (the session window, the busy refusal and the reset gating of the specification).
+- The tests read STATUS in the CHECK cycle, but not APPLIED, CYCLES, CHECKPOINTS or FAIL_SIG, so that these read 0 from CHECK on rests on the RTL alone.
 - A register read returns the value of its first access-phase cycle, so STATUS.DONE reads 0 in a transfer whose PREADY cycle is the one in which `done_o` rises. IRQ_STATUS and the counters follow `done_o` by one cycle, as the specification states.
 - The mission-safety proofs assume the configuration steady from CHECK to the end of RELEASE, which rests on the register file's refusal of configuration writes and is not proved with them. `chain_si_o` is not in the proofs. No build has NUM_CHAINS between 2 and 511 that leaves the last mask word part-filled, except the 100-chain build.
 - The stream unit's data FIFO and mask queue words are not reset, as the specification states, and a reset from X (`make gl-reset-lbist`) leaves them unknown inside the block while every port is known.
@@ -418,14 +427,15 @@ Logic BIST block:
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
-- `make pnr-repair` misses its hold target at the fast corner after two layout runs with a larger hold repair margin (HOLD_SLACK_MARGIN in syn/config_repair.mk). The best run, at 40 ps, misses by 7.24 ps (TNS -24.3 ps) on the write data and address pins of one fakeram7_64x25 macro of the table (`wd_in[10]`, `wd_in[17]`, `addr_in[2]` to `addr_in[4]`, hold requirement 181.2 ps), and meets every other sign-off figure: 0 of 30,402 nets unrouted, 0 DRC and 0 antenna violations, setup +198.4 ps. The run before it, at 60 ps, stopped in the clock-tree step when the resizer reached its buffer limit after 5,443 hold buffers. The earlier run at 25 ps missed by 10.1 ps (TNS -68.0 ps) on the same pins. A fix in the constraints or the RTL (a register placed next to the macro, or a hold margin on these pins alone) was not tried.
+- The routed repair block meets hold at the fast corner with little margin, and the result moves from one layout to another. Two runs at HOLD_SLACK_MARGIN 40 ps (syn/config_repair.mk) on RTL that differs by a few gates of the slot count gave +26.7 ps and +20.9 ps (the second is the layout of this RTL), where the layout of release 1.3 missed by 7.24 ps on the write data and address pins of one table macro at the same margin. The worst hold paths are always the register-to-macro write data and address paths of the table, whose hold requirement after the clock tree is 160 to 180 ps. A margin of 60 ps stopped the clock-tree step at the resizer's buffer limit after 5,443 hold buffers.
 - Mutant M36 names `repair_ana_stream`, whose watchdog stops the mutant's hang after 400,000 cycles where `repair_ana_exact` took 4,000,000, and M35 names `repair_e2e_flow`, which catches it after the first analysis. Both rows first named the test of their draw.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
 - The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
 - The analyzer's flops, counted from the RTL at 8 slots: the sub-analyzers 2,496, each slot's copy of its table row 568, the two front registers of the stream 334, the reduction stage 265, the state stage 63, the result and write registers 83, and control. Reading the row again at END instead of keeping it would save 568 flops for one more table-port cycle per END. Nothing was cut.
 - Only CHAIN_DIV 1 (`make test-repair_div1`), 2 (the small build of `make test-repair_boot`) and 4 (the 128-memory builds) are in the tests. Boots at CHAIN_DIV 3 and 16 were run once in builds outside the test list, so no figure is given for them. The testbench waits at most 200,000 cycles for a boot and applies the 56,000-cycle limit at every CHAIN_DIV, so it cannot run a large build at CHAIN_DIV 16. The mixed 128-memory image was run once at CHAIN_DIV 1 outside the test list, with shifts 1 to 4 cycles apart next to short segments, which is wider than the rule the specification states for CHAIN_DIV 1.
 - The rate check of the flow testbench (`+shift_rate`) excuses any late shift whose bit, or the bit of the shift before, lies in a segment of fewer than four bits, on either side of the chain. That is wider than the specification's rule for the first pass of a boot. The check that `chain_so_o` changes only in a shift cycle at CHAIN_DIV 1 has no negative test.
-- Rules no test checks: the saturation of the repair block's 32-bit counters (the register-file checker asserts it on every increment, but no run reaches it), a command refused with CMD_SLOT_OPEN while a record is still inside the analyzer after its slot has closed, the truncation of image addresses to RB or IB bits, STATUS.SLOTS cycle by cycle, and the exact one-cycle stall when a table-window read goes ahead of a BEGIN or END. The specification gives no latency from STATUS.STATE returning to IDLE to `fs_ready_o` rising.
+- Rules no test checks: the saturation of the repair block's 32-bit counters (the register-file checker asserts it on every increment, but no run reaches it), a command refused with CMD_SLOT_OPEN while a record is still inside the analyzer after its slot has closed, the truncation of image addresses to RB or IB bits, and the exact one-cycle stall when a table-window read goes ahead of a BEGIN or END. STATUS.SLOTS is checked every cycle only from below (`make test-repair_ana_stream`), against the open slots and the ENDs still owing their write, so a count that stays too high between two quiet points is not caught. `make test-repair_slots_ready` samples SLOTS from the third cycle after the BEGIN is taken, because an APB read cannot start earlier. No end-to-end test meets a fuse word that is not blank, so the end-to-end model's rule for it has not run, and the stuck-at-1 fuse cell is used only by `make test-repair_pgm_not_blank`. The specification gives no latency from STATUS.STATE returning to IDLE to `fs_ready_o` rising.
+- The constraints at CHAIN_DIV 1 were checked once with OpenSTA on the 8-slot synthesized netlist, outside the tree: both chain hops were timed as single-cycle paths, and at CHAIN_DIV 4 the chain checks were the same as before the multicycle lines became conditional. No synthesis or layout is built at CHAIN_DIV 1.
 - The top does not reject parameters outside their ranges (NUM_MEMS 1 to 128, NUM_SLOTS 1 to 16, FUSE_WORDS a power of two from 16 to 1,024, CHAIN_DIV 1 to 16) at elaboration.
 
 Transparent BIST block:
@@ -437,6 +447,7 @@ Transparent BIST block:
 - The RESTORING decode in `obm_scheduler.sv` still skips an array that is in flight or started in the same cycle. The settle window rules out both, and the controller checker now asserts that neither happens, so the guard is defensive only.
 - The 128-array tests run one seed each. The scheduler model's tree delay (2 + 2 x levels cycles) is an estimate, and the status test compares the first sixteen decisions per domain within one, because tie-breaking depends on decision timing.
 - The top-level tests of domains without arrays run on a build whose empty domains are 2 and 6, between populated ones. No top-level build leaves the last domain empty. The in-flight sums are checked exactly only in cycles with no START or terminal event nearby, because the RAM ports do not show those cycles. While a run starts or ends, the register reads are only bounded.
+- No test writes ones to the ARRAY_DUE bits of absent arrays, and none lowers STARVE_LIMIT below a count that is already there (the register unit test sets it equal to the saturated count of 255). The system testbench takes L of the settle window from `obm_tree_levels`, the function the RTL uses, so L is not checked independently.
 - The tile testbench still reads a few internal signals by hierarchical name, for checks of internal timing that the ports do not show (DR-3, DR-20, DR-21 and the abort race).
 - The reference model's restore order assumes no mission write to the edge word during the restore. The tests that make such writes check access counts and memory contents only.
 - A port that is never idle with a queuing master cannot be given a forced slot, because of the backlog-drain rule. A restore there parks (PARKED) and resumes at the next START, as specified.
