@@ -229,6 +229,19 @@ task automatic program_fuses(int unsigned allow_pulses = '1, bit with_unlock = 1
 endtask
 
 // Compare the table window with the model, only the enable of a disabled spare
+// Read a table-window word, which takes 2 to 4 wait states and never errors
+task automatic read_window(int unsigned addr, string what, output logic [31:0] data);
+  /* verilator no_inline_task */
+  obm_apb_result_t result;
+  host.expect_waits = -1;
+  host.xfer(1'b0, 16'(addr), '0, 4'h0, 3'b001, result);
+  host.expect_waits = 1;
+  data = result.rdata;
+  if (result.slverr) error($sformatf("%s: window 0x%04h PSLVERR", what, addr));
+  if (result.waits < 2 || result.waits > 4)
+    error($sformatf("%s: window read 0x%04h took %0d wait states", what, addr, result.waits));
+endtask
+
 task automatic check_table(string what);
   /* verilator no_inline_task */
   for (int unsigned k = 0; k < NUM_MEMS; k++) begin
@@ -237,14 +250,7 @@ task automatic check_table(string what);
       bit [31:0] expected = ref_model.window_word(ref_model.rows[k], index);
       bit [31:0] mask = index == 0 || expected[31] ? 32'hE000_3FFF : 32'h8000_0000;
       logic [31:0] data;
-      obm_apb_result_t result;
-      host.expect_waits = -1;
-      host.xfer(1'b0, 16'(addr), '0, 4'h0, 3'b001, result);
-      host.expect_waits = 1;
-      data = result.rdata;
-      if (result.slverr) error($sformatf("%s: window 0x%04h PSLVERR", what, addr));
-      if (result.waits < 2 || result.waits > 4)
-        error($sformatf("%s: window read 0x%04h took %0d wait states", what, addr, result.waits));
+      read_window(addr, what, data);
       if ((data & mask) !== (expected & mask))
         error($sformatf(
               "%s: memory %0d word %0d reads %08h, %08h expected", what, k, index, data, expected));

@@ -579,17 +579,9 @@ task automatic test_stream();
         done = 1'b1;
       end
       while (!done) begin
-        obm_apb_result_t result;
-        host.expect_waits = -1;
-        host.xfer(1'b0, 16'(REG_WINDOW + 32 * ($urandom_range(1) * 4) + 4 * $urandom_range(4)), '0,
-                  4'h0, 3'b001, result);
-        host.expect_waits = 1;
-        if (result.slverr || result.waits < 2 || result.waits > 4)
-          error($sformatf(
-                "window read beside the stream: PSLVERR %0d, %0d wait states",
-                result.slverr,
-                result.waits
-                ));
+        logic [31:0] data;
+        read_window(REG_WINDOW + 32 * ($urandom_range(1) * 4) + 4 * $urandom_range(4),
+                    "window read beside the stream", data);
       end
     join
   end
@@ -1216,7 +1208,6 @@ task automatic slots_poll_zero(int unsigned mem, string what, output logic [31:0
                                output int zero_at, output string seen);
   /* verilator no_inline_task */
   logic [31:0] status;
-  obm_apb_result_t result;
   int unsigned reads = 0;
   seen = "";
   do begin
@@ -1229,13 +1220,7 @@ task automatic slots_poll_zero(int unsigned mem, string what, output logic [31:0
                       status[12:8], zero_at, NUM_SLOTS));
   end while (status[12:8] != 0 && reads < 40);
   if (status[12:8] != 0) error($sformatf("%s: STATUS.SLOTS never read 0:%s", what, seen));
-  host.expect_waits = -1;
-  host.xfer(1'b0, 16'(REG_WINDOW + 32 * mem), '0, 4'h0, 3'b001, result);
-  host.expect_waits = 1;
-  if (result.slverr || result.waits < 2 || result.waits > 4)
-    error($sformatf("%s: window read of memory %0d, PSLVERR %0d, %0d wait states", what, mem,
-                    result.slverr, result.waits));
-  state_word = result.rdata;
+  read_window(REG_WINDOW + 32 * mem, what, state_word);
 endtask
 
 // Check the model's word against the window word read once SLOTS fell to 0
@@ -1440,14 +1425,9 @@ task automatic test_pgm_not_blank();
   if (u_fuse.peek(w + 1) != encode(record))
     error($sformatf("second PROGRAM: fuse word %0d is %08h, %08h expected", w + 1,
                     u_fuse.peek(w + 1), encode(record)));
-  begin
-    obm_apb_result_t result;
-    host.expect_waits = -1;
-    host.xfer(1'b0, 16'(REG_WINDOW + 32 * 4 + 4), '0, 4'h0, 3'b001, result);
-    host.expect_waits = 1;
-    if (!result.rdata[29] || result.rdata[13:0] != 9)
-      error($sformatf("second PROGRAM: ROW0 of memory 4 reads %08h, row 9 FUSED expected", result.rdata));
-  end
+  read_window(REG_WINDOW + 32 * 4 + 4, "second PROGRAM", data);
+  if (!data[29] || data[13:0] != 9)
+    error($sformatf("second PROGRAM: ROW0 of memory 4 reads %08h, row 9 FUSED expected", data));
   check_all("PROGRAM after the word that is not blank");
 
   // A cold boot skips the word that is not blank and takes the record
