@@ -26,15 +26,9 @@ signature at every checkpoint and hands the core back after a reset. Its
 patterns are pseudo-random from a seed, or deterministic top-up patterns that
 arrive compressed on a 32-bit stream. It too is usable alone.
 
-This revision is release 1.3.1. It mends two defects of the repair block:
-STATUS.SLOTS could read 0 while a BEGIN waited for an END's table write, so a
-table-window read then returned the result of the END before, and a PROGRAM
-that met a fuse word that is not blank left FUSE_NEXT on that word, so every
-later PROGRAM stopped there too. The repair constraints now leave out the
-chain multicycle paths at CHAIN_DIV 1. The repair block's layout on the mended
-RTL meets every sign-off figure, the hold target at the fast corner among them,
-which the layout of release 1.3 missed by 7.24 ps. The transparent BIST and
-logic BIST blocks are unchanged from release 1.3 in their RTL.
+This revision is release 1.3.1. The layout of its repair block meets every
+sign-off figure, hold at the fast corner included (`make pnr-repair`). The
+transparent BIST and logic BIST blocks have the RTL of release 1.3.
 
 ```
             APB4 ──► obm_apb_regs ──► obm_scheduler ──► START / ABORT / CONFIG
@@ -427,7 +421,7 @@ Logic BIST block:
 Repair block:
 
 - The analyzer has 3,918 flops at 8 slots against the plan's estimate of about 2,500 (`make synth-repair`). The estimate counted only the sub-analyzers (52 bits each, 2,496 at 8 slots). The slots also keep the table row read at BEGIN, their memory tags and the state of the END selection, and the stages ahead of the state stage carry the 144-bit mask.
-- The routed repair block meets hold at the fast corner with little margin, and the result moves from one layout to another. Two runs at HOLD_SLACK_MARGIN 40 ps (syn/config_repair.mk) on RTL that differs by a few gates of the slot count gave +26.7 ps and +20.9 ps (the second is the layout of this RTL), where the layout of release 1.3 missed by 7.24 ps on the write data and address pins of one table macro at the same margin. The worst hold paths are always the register-to-macro write data and address paths of the table, whose hold requirement after the clock tree is 160 to 180 ps. A margin of 60 ps stopped the clock-tree step at the resizer's buffer limit after 5,443 hold buffers.
+- The routed repair block meets hold at the fast corner by +20.9 ps, on the write data of a table macro, with the hold repair margin of 40 ps set in syn/config_repair.mk (`make pnr-repair`). That margin is small, and a new layout can lose it.
 - Mutant M36 names `repair_ana_stream`, whose watchdog stops the mutant's hang after 400,000 cycles where `repair_ana_exact` took 4,000,000, and M35 names `repair_e2e_flow`, which catches it after the first analysis. Both rows first named the test of their draw.
 - Mutants M43 and M45 were drawn with the test of their unit's draw (`repair_e2e_flow` and `repair_regs`), which did not catch them. They are caught by `repair_verify` (a verify failure moves FUSE_NEXT) and `repair_lock` (UNLOCK with partial strobes), which their rows now name.
 - The boot at 128 memories of the longest segment takes 54,733 cycles, 2 % under the specification's 56,000. The boot time grows with the chain length and the fuse read time, so a slower READ setting than the reset value can exceed it.
