@@ -994,20 +994,26 @@ task automatic test_irq();
   check_table("at the end");
 endtask
 
+// Add a memory at random that is not yet in the list, and return it
+function automatic int unsigned add_memory(ref int unsigned mems[$]);
+  int unsigned mem;
+  bit used;
+  do begin
+    mem  = $urandom_range(E2E_MEMS - 1);
+    used = 1'b0;
+    foreach (mems[i]) if (mems[i] == mem) used = 1'b1;
+  end while (used);
+  mems.push_back(mem);
+  return mem;
+endfunction
+
 // Records of a few memories, each in order, merged at random
 function automatic void random_merge(int unsigned count);
   record_t lists[$][$];
   int unsigned mems[$];
   for (int n = 0; n < count; n++) begin
     record_t list[$];
-    int unsigned mem;
-    bit used;
-    do begin
-      mem  = $urandom_range(E2E_MEMS - 1);
-      used = 1'b0;
-      foreach (mems[i]) if (mems[i] == mem) used = 1'b1;
-    end while (used);
-    mems.push_back(mem);
+    int unsigned mem = add_memory(mems);
     list.push_back(u_engine.make_record(OBR_REC_BEGIN, mem));
     repeat ($urandom_range(4)) begin
       list.push_back(u_engine.make_record(
@@ -1216,12 +1222,7 @@ task automatic test_slots();
     int unsigned mismatches = 0;
 
     // Pick the memories of the round
-    while (mems.size() < count) begin
-      int unsigned mem = $urandom_range(E2E_MEMS - 1);
-      bit used = 1'b0;
-      foreach (mems[i]) if (mems[i] == mem) used = 1'b1;
-      if (!used) mems.push_back(mem);
-    end
+    repeat (count) void'(add_memory(mems));
 
     // Stream the round and poll STATUS.SLOTS
     u_engine.clear_stats();
